@@ -1,0 +1,308 @@
+// Krump-LOD shared types, formats and constants
+package krl_pkg;
+
+  // Configuration
+  typedef struct packed {
+    int unsigned num_tags;
+    int unsigned num_warps;
+    int unsigned num_attr_ids;
+    int unsigned num_desc_entries;
+    int unsigned num_groups;
+    int unsigned num_levels;
+    bit          en_aniso;
+    bit          en_curvature;
+    bit          en_gate;
+  } krl_cfg_t;
+
+  // The optional features are not built yet, so the default leaves them out.
+  localparam krl_cfg_t KrlCfgDefault = '{
+      num_tags: 128,
+      num_warps: 32,
+      num_attr_ids: 16,
+      num_desc_entries: 64,
+      num_groups: 64,
+      num_levels: 16,
+      en_aniso: 1'b0,
+      en_curvature: 1'b0,
+      en_gate: 1'b0
+  };
+
+  // Field widths
+  localparam int unsigned Fp32W = 32;
+  localparam int unsigned WarpW = 5;
+  localparam int unsigned LaneW = 5;
+  localparam int unsigned TexIdW = 16;
+  localparam int unsigned AddrW = 48;
+  localparam int unsigned QueryIdW = 8;
+  localparam int unsigned GroupW = 6;
+  localparam int unsigned LevelW = 4;
+  localparam int unsigned StatusW = 4;
+  localparam int unsigned AxisW = 16;
+  localparam int unsigned ExtentW = 16;
+  localparam int unsigned TagMaxW = 8;
+
+  // Number formats
+  localparam int unsigned LogIntW = 8;
+  localparam int unsigned LogFracW = 20;
+  localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s8.20
+  localparam int unsigned LodIntW = 5;
+  localparam int unsigned LodFracW = 8;
+  localparam int unsigned LodW = 1 + LodIntW + LodFracW;  // s5.8
+  localparam int unsigned SfuMantW = 1 + LogFracW;  // 1.20
+  localparam int unsigned SfuExpW = 10;
+
+  // AXI
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiRespW = 2;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiSizeW = 3;
+  localparam int unsigned AxiBurstW = 2;
+  localparam int unsigned AxiCacheW = 4;
+  localparam int unsigned AxiProtW = 3;
+  localparam int unsigned AxiQosW = 4;
+  localparam logic [AxiRespW-1:0] AxiRespOkay = 2'b00;
+  localparam logic [AxiRespW-1:0] AxiRespExokay = 2'b01;
+  localparam logic [AxiRespW-1:0] AxiRespSlverr = 2'b10;
+  localparam logic [AxiRespW-1:0] AxiRespDecerr = 2'b11;
+  localparam logic [AxiBurstW-1:0] AxiBurstIncr = 2'b01;
+  localparam logic [AxiCacheW-1:0] AxiCacheNormal = 4'b0010;
+
+  // Attribute records and descriptors in memory
+  localparam int unsigned RecordBytes = 64;
+  localparam int unsigned RecordBeats = 2;
+  localparam int unsigned RecordAlignW = 6;
+  localparam int unsigned DescBytes = 32;
+  localparam int unsigned DescAlignW = 5;
+  localparam int unsigned OctW = 16;
+
+  // APB
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = ApbDataW / 8;
+
+  // Special-function unit
+  localparam int unsigned SfuLat = 5;
+
+  typedef logic [Fp32W-1:0] fp32_t;
+  typedef logic signed [LogW-1:0] krl_log_t;
+  typedef logic signed [LodW-1:0] krl_lod_t;
+
+  typedef enum logic [StatusW-1:0] {
+    KrlStOk         = 4'h0,
+    KrlStWorldDegen = 4'h1,
+    KrlStUvDegen    = 4'h2,
+    KrlStErrNan     = 4'h8,
+    KrlStErrInf     = 4'h9,
+    KrlStErrZeroDir = 4'ha,
+    KrlStErrFetch   = 4'hb,
+    KrlStErrDesc    = 4'hc,
+    KrlStErrRecord  = 4'hd
+  } krl_status_e;
+
+  typedef enum logic [1:0] {
+    KrlQStOk     = 2'h0,
+    KrlQStNoGate = 2'h1,
+    KrlQStErrNan = 2'h2,
+    KrlQStErrInf = 2'h3
+  } krl_qstatus_e;
+
+  // Hit request and response
+  typedef struct packed {
+    logic [WarpW-1:0]  warp;
+    logic [LaneW-1:0]  lane;
+    logic              secondary;
+    logic [TexIdW-1:0] tex_id;
+    logic [AddrW-1:0]  rec_addr;
+    fp32_t             w;
+    fp32_t             gamma;
+    fp32_t             t;
+    fp32_t [2:0]       dir;
+    fp32_t [2:0][2:0]  pos;
+  } krl_hit_req_t;
+
+  typedef struct packed {
+    logic [WarpW-1:0] warp;
+    logic [LaneW-1:0] lane;
+    krl_status_e      status;
+    krl_lod_t         lod;
+    krl_lod_t         lod_minor;
+    logic [AxisW-1:0] axis_u;
+    logic [AxisW-1:0] axis_v;
+    fp32_t            w_out;
+    fp32_t            gamma_out;
+  } krl_hit_rsp_t;
+
+  // LOD query and answer
+  typedef struct packed {
+    logic [QueryIdW-1:0] qid;
+    logic [GroupW-1:0]   group;
+    fp32_t               w;
+    fp32_t               gamma;
+    fp32_t               t;
+  } krl_query_req_t;
+
+  typedef struct packed {
+    logic [QueryIdW-1:0] qid;
+    logic [LevelW-1:0]   level;
+    krl_qstatus_e        status;
+  } krl_query_rsp_t;
+
+  // Attribute record fields used by the hit path
+  typedef struct packed {
+    fp32_t [2:0][1:0]       uv;
+    logic [2:0][2*OctW-1:0] nrm;
+  } krl_record_t;
+
+  // Texture descriptor fields
+  typedef struct packed {
+    logic [ExtentW-1:0] height_m1;
+    logic [ExtentW-1:0] width_m1;
+  } krl_desc_t;
+
+  // Position-phase operands, screened and flushed
+  typedef struct packed {
+    fp32_t            w;
+    fp32_t            gamma;
+    fp32_t            t;
+    fp32_t [2:0]      dir;
+    fp32_t [2:0][2:0] pos;
+  } krl_pos_in_t;
+
+  // Position-phase results, one cone table row
+  typedef struct packed {
+    fp32_t    w_hit;
+    fp32_t    gamma;
+    krl_log_t log_w;
+    krl_log_t log_cd;
+    krl_log_t log_cc;
+    krl_log_t log_dd;
+    logic     w_zero;
+    logic     cd_zero;
+    logic     cc_zero;
+  } krl_cone_entry_t;
+
+  // Per-hit state handed to the attribute phase at dispatch
+  typedef struct packed {
+    logic [TagMaxW-1:0] tag;
+    logic               secondary;
+    krl_status_e        status;
+    logic               fetch_err;
+    logic               desc_err;
+  } krl_disp_info_t;
+
+  typedef struct packed {
+    krl_disp_info_t  info;
+    krl_cone_entry_t cone;
+    krl_record_t     record;
+    krl_desc_t       desc;
+  } krl_attr_in_t;
+
+  typedef struct packed {
+    krl_disp_info_t  info;
+    krl_cone_entry_t cone;
+    krl_log_t        log_auv;
+    logic            auv_zero;
+    krl_log_t        log_wh;
+    logic            record_err;
+  } krl_attr_out_t;
+
+  // Finished hit result, one reorder-buffer row
+  typedef struct packed {
+    krl_status_e      status;
+    krl_lod_t         lod;
+    krl_lod_t         lod_minor;
+    logic [AxisW-1:0] axis_u;
+    logic [AxisW-1:0] axis_v;
+    fp32_t            w_out;
+    fp32_t            gamma_out;
+  } krl_result_t;
+
+  // Register values used by the hit path
+  typedef struct packed {
+    krl_lod_t lod_bias;
+    krl_lod_t lod_min;
+    krl_lod_t lod_max;
+    krl_lod_t nd_clamp;
+  } krl_lod_regs_t;
+
+  // Special-function unit lanes
+  typedef enum logic [1:0] {
+    KrlSfuLog2  = 2'h0,
+    KrlSfuRcp   = 2'h1,
+    KrlSfuRsqrt = 2'h2
+  } krl_sfu_op_e;
+
+  typedef struct packed {
+    logic        valid;
+    krl_sfu_op_e op;
+    fp32_t       operand;
+  } krl_sfu_req_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      is_zero;
+    logic                      is_inf;
+    krl_log_t                  log2;
+    logic [SfuMantW-1:0]       mant;
+    logic signed [SfuExpW-1:0] exp;
+  } krl_sfu_rsp_t;
+
+  // Register map (byte offsets)
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegFeatures = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegLodBias = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegLodMin = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegLodMax = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegNdClamp = 12'h01c;
+  localparam logic [ApbAddrW-1:0] RegDescBaseLo = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegDescBaseHi = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegInvalidate = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegCntBase = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegGateAddr = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegGateData = 12'h104;
+  localparam logic [ApbAddrW-1:0] RegBudgetBase = 12'h200;
+  localparam logic [ApbAddrW-1:0] RegLevelsBase = 12'h300;
+
+  localparam logic [ApbDataW-1:0] KrlIdValue = 32'h4b52_4c01;
+  localparam int unsigned NumCounters = 9;
+
+  // Reset values, s5.8
+  localparam krl_lod_t LodBiasReset = 14'sh0000;
+  localparam krl_lod_t LodMinReset = 14'sh2000;  // -32.0
+  localparam krl_lod_t LodMaxReset = 14'sh1fff;  // +31.99609375
+  localparam krl_lod_t NdClampReset = 14'sh3600;  // -10.0
+
+  // Derived sizes
+  function automatic int unsigned tag_w(krl_cfg_t cfg);
+    return $clog2(cfg.num_tags);
+  endfunction
+
+  function automatic int unsigned desc_idx_w(krl_cfg_t cfg);
+    return $clog2(cfg.num_desc_entries);
+  endfunction
+
+  function automatic int unsigned attr_id_w(krl_cfg_t cfg);
+    return $clog2(cfg.num_attr_ids);
+  endfunction
+
+  // SFU lanes: position phase first, then attribute phase, then the gate
+  function automatic int unsigned sfu_pos_lanes(krl_cfg_t cfg);
+    return cfg.en_curvature ? 3 : 2;
+  endfunction
+
+  function automatic int unsigned sfu_attr_lanes(krl_cfg_t cfg);
+    int unsigned ops;
+    ops = 2 + (cfg.en_curvature ? 3 : 0) + (cfg.en_aniso ? 1 : 0);
+    return (ops + 1) / 2;
+  endfunction
+
+  function automatic int unsigned sfu_num_lanes(krl_cfg_t cfg);
+    return sfu_pos_lanes(cfg) + sfu_attr_lanes(cfg) + (cfg.en_gate ? 1 : 0);
+  endfunction
+
+  function automatic logic status_is_error(krl_status_e status);
+    return status[StatusW-1];
+  endfunction
+
+endpackage
