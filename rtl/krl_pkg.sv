@@ -60,18 +60,14 @@ package krl_pkg;
   localparam int unsigned AxiCacheW = 4;
   localparam int unsigned AxiProtW = 3;
   localparam int unsigned AxiQosW = 4;
-  localparam logic [AxiRespW-1:0] AxiRespOkay = 2'b00;
-  localparam logic [AxiRespW-1:0] AxiRespExokay = 2'b01;
   localparam logic [AxiRespW-1:0] AxiRespSlverr = 2'b10;
   localparam logic [AxiRespW-1:0] AxiRespDecerr = 2'b11;
   localparam logic [AxiBurstW-1:0] AxiBurstIncr = 2'b01;
   localparam logic [AxiCacheW-1:0] AxiCacheNormal = 4'b0010;
 
   // Attribute records and descriptors in memory
-  localparam int unsigned RecordBytes = 64;
   localparam int unsigned RecordBeats = 2;
   localparam int unsigned RecordAlignW = 6;
-  localparam int unsigned DescBytes = 32;
   localparam int unsigned DescAlignW = 5;
   localparam int unsigned OctW = 16;
 
@@ -259,10 +255,6 @@ package krl_pkg;
   localparam logic [ApbAddrW-1:0] RegInvalidate = 12'h028;
   localparam logic [ApbAddrW-1:0] RegStatus = 12'h030;
   localparam logic [ApbAddrW-1:0] RegCntBase = 12'h040;
-  localparam logic [ApbAddrW-1:0] RegGateAddr = 12'h100;
-  localparam logic [ApbAddrW-1:0] RegGateData = 12'h104;
-  localparam logic [ApbAddrW-1:0] RegBudgetBase = 12'h200;
-  localparam logic [ApbAddrW-1:0] RegLevelsBase = 12'h300;
 
   localparam logic [ApbDataW-1:0] KrlIdValue = 32'h4b52_4c01;
   localparam int unsigned NumCounters = 9;
