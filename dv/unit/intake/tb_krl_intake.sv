@@ -1,0 +1,818 @@
+// Unit testbench for krl_intake
+//
+// We model the traversal unit, the fetch unit, the descriptor cache, the
+// position phase and the reorder buffer around the intake, and check every
+// output against our own model of the intake rules: screening, allocation,
+// the ready rule and the dispatch pick with its two rotating pointers.
+module tb_krl_intake;
+  import krl_pkg::*;
+
+  localparam krl_cfg_t Cfg = KrlCfgDefault;
+  localparam int NumTags = Cfg.num_tags;
+  localparam int TagW = tag_w(Cfg);
+  localparam int NumWarps = Cfg.num_warps;
+  localparam int MaxErrors = 20;
+  localparam int Never = -1;
+  localparam int IdleLatencyBound = 3;
+  localparam int ResetCycles = 3;
+  localparam int PosDelay = 2;
+  localparam int OutputDelay = 4;
+  localparam int ConeW = $bits(krl_cone_entry_t);
+
+  localparam logic [30:0] MagInf = 31'h7f80_0000;
+  localparam logic [30:0] MagMinNormal = 31'h0080_0000;
+
+  // Test settings, one set per test
+  typedef struct {
+    string name;
+    int    cycles;
+    int    drain;
+    int    valid_pct;
+    int    lookup_ready_pct;
+    int    special_pct;
+    int    fetch_min;
+    int    fetch_max;
+    int    fetch_err_pct;
+    int    desc_min;
+    int    desc_max;
+    int    desc_err_pct;
+    int    pos_min;
+    int    pos_max;
+    int    rob_min;
+    int    rob_max;
+    int    stall_pct;
+  } test_t;
+
+  typedef struct {
+    bit              in_use;
+    bit              ok;
+    krl_status_e     status;
+    bit              secondary;
+    int              pos_cyc;
+    int              rec_cyc;
+    bit              rec_by_attr;
+    int              desc_cyc;
+    int              ready_cyc;
+    int              ready_disp_count;
+    int              head_disp_count;
+    bit              ready_alone;
+    bit              fetch_err;
+    bit              desc_err;
+    bit              dispatched;
+    int              disp_cyc;
+    krl_cone_entry_t cone;
+  } tag_model_t;
+
+  typedef struct {
+    int tag;
+    int due;
+    bit err;
+  } pending_t;
+
+  typedef struct {
+    int               tag;
+    logic [AddrW-1:0] addr;
+    logic [WarpW-1:0] warp;
+    logic [LaneW-1:0] lane;
+    krl_pos_in_t      pos;
+    int               accept_cyc;
+  } accept_t;
+
+  // Ports
+  logic                          clk;
+  logic                          rst_n;
+  logic                          phase;
+  logic                          hit_req_valid;
+  logic                          hit_req_ready;
+  krl_hit_req_t                  hit_req;
+  logic                          attr_req_valid;
+  logic            [   TagW-1:0] attr_req_tag;
+  logic            [  AddrW-1:0] attr_req_addr;
+  logic                          attr_done_valid;
+  logic            [   TagW-1:0] attr_done_tag;
+  logic                          attr_done_err;
+  logic                          lookup_valid;
+  logic                          lookup_ready;
+  logic            [   TagW-1:0] lookup_tag;
+  logic            [ TexIdW-1:0] lookup_tex_id;
+  logic            [NumTags-1:0] desc_resolved;
+  logic            [NumTags-1:0] desc_error;
+  logic                          pos_valid;
+  logic            [   TagW-1:0] pos_tag;
+  krl_pos_in_t                   pos_in;
+  logic                          pos_done_valid;
+  logic            [   TagW-1:0] pos_done_tag;
+  krl_cone_entry_t               pos_done;
+  logic                          append_valid;
+  logic            [   TagW-1:0] append_tag;
+  logic            [  WarpW-1:0] append_warp;
+  logic            [  LaneW-1:0] append_lane;
+  logic            [NumTags-1:0] warp_head;
+  logic                          free_valid;
+  logic            [   TagW-1:0] free_tag;
+  logic                          disp_valid;
+  logic            [   TagW-1:0] disp_tag;
+  logic                          disp_info_valid;
+  krl_disp_info_t                disp_info;
+  krl_cone_entry_t               disp_cone;
+
+  krl_intake #(
+      .Cfg      (Cfg),
+      .hit_req_t(krl_hit_req_t)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .phase_i          (phase),
+      .hit_req_valid_i  (hit_req_valid),
+      .hit_req_ready_o  (hit_req_ready),
+      .hit_req_i        (hit_req),
+      .attr_req_valid_o (attr_req_valid),
+      .attr_req_tag_o   (attr_req_tag),
+      .attr_req_addr_o  (attr_req_addr),
+      .attr_done_valid_i(attr_done_valid),
+      .attr_done_tag_i  (attr_done_tag),
+      .attr_done_err_i  (attr_done_err),
+      .lookup_valid_o   (lookup_valid),
+      .lookup_ready_i   (lookup_ready),
+      .lookup_tag_o     (lookup_tag),
+      .lookup_tex_id_o  (lookup_tex_id),
+      .desc_resolved_i  (desc_resolved),
+      .desc_error_i     (desc_error),
+      .pos_valid_o      (pos_valid),
+      .pos_tag_o        (pos_tag),
+      .pos_o            (pos_in),
+      .pos_done_valid_i (pos_done_valid),
+      .pos_done_tag_i   (pos_done_tag),
+      .pos_done_i       (pos_done),
+      .append_valid_o   (append_valid),
+      .append_tag_o     (append_tag),
+      .append_warp_o    (append_warp),
+      .append_lane_o    (append_lane),
+      .warp_head_i      (warp_head),
+      .free_valid_i     (free_valid),
+      .free_tag_i       (free_tag),
+      .disp_valid_o     (disp_valid),
+      .disp_tag_o       (disp_tag),
+      .disp_info_valid_o(disp_info_valid),
+      .disp_info_o      (disp_info),
+      .disp_cone_o      (disp_cone)
+  );
+
+  // Clock and phase
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+    end else begin
+      phase <= ~phase;
+    end
+  end
+
+  // Model state
+  test_t      tests              [                 $];
+  test_t      cfg;
+  int         test_index;
+  int         test_cyc;
+  int         cyc;
+  int         errors;
+  tag_model_t tm                 [           NumTags];
+  accept_t    exp_attr           [                 $];
+  accept_t    exp_append         [                 $];
+  accept_t    exp_pos            [                 $];
+  pending_t   fetch_pending      [                 $];
+  pending_t   desc_pending       [                 $];
+  pending_t   pos_pending        [                 $];
+  int         warp_list          [          NumWarps] [$];
+  int         free_count;
+  int         free_count_prev;
+  int         head_ptr;
+  int         any_ptr;
+  bit         exp_disp_valid;
+  int         exp_disp_tag;
+  bit         exp_info_valid;
+  int         exp_info_tag;
+  int         disp_count;
+  int         rob_ptr;
+  bit         first_after_reset;
+
+  // Statistics over all tests
+  int         accepts;
+  int         frees;
+  int         accepts_test;
+  int         frees_test;
+  int         dispatches_total;
+  int         errored_hits;
+  int         idle_samples;
+  int         idle_latency_max;
+  int         idle_latency_hist  [IdleLatencyBound+2];
+  int         head_wait_max;
+  int         any_wait_max;
+  int         throughput_accepts;
+  int         throughput_cycles;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MaxErrors) begin
+      $display("ERROR cycle %0d (%s): %s", cyc, cfg.name, msg);
+    end
+  endfunction
+
+  // FP32 operand drawing, specials included
+  function automatic fp32_t draw_fp(int special_pct);
+    logic sign;
+    sign = 1'($urandom);
+    if ($urandom_range(0, 99) < special_pct) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return {sign, 8'hff, 23'($urandom_range(1, (1 << 23) - 1))};
+        1: return {sign, 8'hff, 23'h0};
+        2: return {sign, 8'h00, 23'($urandom_range(1, (1 << 23) - 1))};
+        default: return {sign, 31'h0};
+      endcase
+    end
+    return {sign, 8'($urandom_range(1, 254)), 23'($urandom)};
+  endfunction
+
+  function automatic krl_hit_req_t draw_request();
+    krl_hit_req_t req;
+    int special;
+    special = ($urandom_range(0, 99) < cfg.special_pct) ? 10 : 0;
+    req.warp = WarpW'($urandom);
+    req.lane = LaneW'($urandom);
+    req.secondary = 1'($urandom);
+    req.tex_id = TexIdW'($urandom);
+    req.rec_addr = {16'($urandom), 32'($urandom)};
+    req.w = draw_fp(special);
+    req.gamma = draw_fp(special);
+    req.t = draw_fp(special);
+    for (int k = 0; k < 3; k++) begin
+      req.dir[k] = draw_fp(special);
+      for (int v = 0; v < 3; v++) begin
+        req.pos[v][k] = draw_fp(special);
+      end
+    end
+    // Directions that are zero only after flushing
+    if ($urandom_range(0, 99) < cfg.special_pct / 4) begin
+      for (int k = 0; k < 3; k++) begin
+        req.dir[k] = {1'($urandom), 8'h00, ($urandom_range(0, 1) != 0) ? 23'($urandom) : 23'h0};
+      end
+    end
+    return req;
+  endfunction
+
+  // Screening model, written on the magnitude of each operand
+  function automatic fp32_t flush_model(fp32_t value);
+    return (value[30:0] < MagMinNormal) ? {value[31], 31'h0} : value;
+  endfunction
+
+  function automatic void screen_model(input krl_hit_req_t req, output krl_status_e status,
+                                       output krl_pos_in_t flushed);
+    fp32_t values[$];
+    bit any_nan;
+    bit any_inf;
+    bit dir_zero;
+    values = {req.w, req.gamma, req.t};
+    for (int k = 0; k < 3; k++) begin
+      values.push_back(req.dir[k]);
+      for (int v = 0; v < 3; v++) begin
+        values.push_back(req.pos[v][k]);
+      end
+    end
+    any_nan = 1'b0;
+    any_inf = 1'b0;
+    foreach (values[i]) begin
+      if (values[i][30:0] > MagInf) any_nan = 1'b1;
+      if (values[i][30:0] == MagInf) any_inf = 1'b1;
+    end
+    flushed.w = flush_model(req.w);
+    flushed.gamma = flush_model(req.gamma);
+    flushed.t = flush_model(req.t);
+    dir_zero = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      flushed.dir[k] = flush_model(req.dir[k]);
+      if (flushed.dir[k][30:0] != 0) dir_zero = 1'b0;
+      for (int v = 0; v < 3; v++) begin
+        flushed.pos[v][k] = flush_model(req.pos[v][k]);
+      end
+    end
+    if (any_nan) status = KrlStErrNan;
+    else if (any_inf) status = KrlStErrInf;
+    else if (dir_zero) status = KrlStErrZeroDir;
+    else status = KrlStOk;
+  endfunction
+
+  function automatic int draw(int low, int high);
+    return $urandom_range(low, high);
+  endfunction
+
+  function automatic bit is_done(int event_cyc, int now);
+    return event_cyc != Never && event_cyc <= now;
+  endfunction
+
+  // A tag can be picked in odd cycle c when its position phase and
+  // descriptor were done before c, and its record before c or in c itself
+  // when the record came from the fetch unit.
+  function automatic bit pickable(int tag, int c);
+    if (!tm[tag].in_use || tm[tag].dispatched) return 1'b0;
+    if (!is_done(tm[tag].pos_cyc, c - 1) || !is_done(tm[tag].desc_cyc, c - 1)) return 1'b0;
+    if (is_done(tm[tag].rec_cyc, c - 1)) return 1'b1;
+    return tm[tag].rec_cyc == c && tm[tag].rec_by_attr;
+  endfunction
+
+  function automatic tag_model_t empty_tag();
+    tag_model_t entry;
+    entry.in_use = 1'b0;
+    entry.ok = 1'b0;
+    entry.status = KrlStOk;
+    entry.secondary = 1'b0;
+    entry.pos_cyc = Never;
+    entry.rec_cyc = Never;
+    entry.rec_by_attr = 1'b0;
+    entry.desc_cyc = Never;
+    entry.ready_cyc = Never;
+    entry.ready_disp_count = 0;
+    entry.head_disp_count = Never;
+    entry.ready_alone = 1'b0;
+    entry.fetch_err = 1'b0;
+    entry.desc_err = 1'b0;
+    entry.dispatched = 1'b0;
+    entry.disp_cyc = Never;
+    entry.cone = '0;
+    return entry;
+  endfunction
+
+  function automatic void clear_model();
+    foreach (tm[t]) tm[t] = empty_tag();
+    exp_attr.delete();
+    exp_append.delete();
+    exp_pos.delete();
+    fetch_pending.delete();
+    desc_pending.delete();
+    pos_pending.delete();
+    foreach (warp_list[w]) warp_list[w].delete();
+    free_count = NumTags;
+    free_count_prev = NumTags;
+    head_ptr = 0;
+    any_ptr = 0;
+    exp_disp_valid = 1'b0;
+    exp_info_valid = 1'b0;
+    rob_ptr = 0;
+    accepts_test = 0;
+    frees_test = 0;
+  endfunction
+
+  // Inputs in reset. A request waits so that the first cycle after reset
+  // can take it.
+  task automatic drive_reset();
+    hit_req_valid <= 1'b1;
+    hit_req <= draw_request();
+    lookup_ready <= 1'b1;
+    attr_done_valid <= 1'b0;
+    desc_resolved <= '0;
+    desc_error <= '0;
+    pos_done_valid <= 1'b0;
+    free_valid <= 1'b0;
+    warp_head <= '0;
+  endtask
+
+  // Checks of one cycle, on the values seen before the clock edge
+  task automatic check_cycle();
+    bit accept;
+    krl_status_e status;
+    krl_pos_in_t flushed;
+    accept_t entry;
+    int t;
+
+    accept = hit_req_valid && hit_req_ready;
+
+    // Accept and lookup
+    if (hit_req_ready && phase) fail("ready on an odd cycle");
+    if (hit_req_ready && free_count == 0) fail("ready with no free tag");
+    if (!phase && lookup_ready && free_count_prev > 0 && !hit_req_ready) begin
+      fail("not ready with a tag free since the last cycle");
+    end
+    free_count_prev = free_count;
+    if (first_after_reset && !hit_req_ready) fail("no accept in the first cycle after reset");
+    if (accept) begin
+      t = int'(lookup_tag);
+      screen_model(hit_req, status, flushed);
+      if (tm[t].in_use) fail($sformatf("tag %0d allocated twice", t));
+      if (lookup_valid != (status == KrlStOk)) fail("lookup valid does not follow screening");
+      if (lookup_tex_id != hit_req.tex_id) fail("lookup texture ID");
+      tm[t] = empty_tag();
+      tm[t].in_use = 1'b1;
+      tm[t].ok = status == KrlStOk;
+      tm[t].status = status;
+      tm[t].secondary = hit_req.secondary;
+      tm[t].rec_cyc = tm[t].ok ? Never : cyc;
+      tm[t].desc_cyc = tm[t].ok ? Never : cyc;
+      free_count--;
+      accepts++;
+      accepts_test++;
+      if (!tm[t].ok) errored_hits++;
+      entry.tag = t;
+      entry.addr = {hit_req.rec_addr[AddrW-1:RecordAlignW], RecordAlignW'(0)};
+      entry.warp = hit_req.warp;
+      entry.lane = hit_req.lane;
+      entry.pos = flushed;
+      entry.accept_cyc = cyc;
+      exp_append.push_back(entry);
+      exp_pos.push_back(entry);
+      if (tm[t].ok) begin
+        exp_attr.push_back(entry);
+        desc_pending.push_back('{t, cyc + draw(cfg.desc_min, cfg.desc_max), 1'b0});
+        desc_pending[$].err = draw(0, 99) < cfg.desc_err_pct;
+      end
+    end else if (lookup_valid) begin
+      fail("lookup without accept");
+    end
+
+    // Attribute read request
+    if (attr_req_valid) begin
+      if (exp_attr.size() == 0) begin
+        fail("unexpected attribute request");
+      end else begin
+        entry = exp_attr.pop_front();
+        if (attr_req_tag != TagW'(entry.tag) || attr_req_addr != entry.addr) begin
+          fail($sformatf(
+               "attribute request tag %0d addr %h, expected %0d %h",
+               attr_req_tag,
+               attr_req_addr,
+               entry.tag,
+               entry.addr
+               ));
+        end
+        fetch_pending.push_back('{entry.tag, cyc + draw(cfg.fetch_min, cfg.fetch_max), 1'b0});
+        fetch_pending[$].err = draw(0, 99) < cfg.fetch_err_pct;
+      end
+    end
+
+    // Append
+    if (append_valid) begin
+      if (exp_append.size() == 0) begin
+        fail("unexpected append");
+      end else begin
+        entry = exp_append.pop_front();
+        if (append_tag != TagW'(entry.tag) || append_warp != entry.warp ||
+            append_lane != entry.lane) begin
+          fail("append fields or order");
+        end
+        warp_list[append_warp].push_back(entry.tag);
+      end
+    end
+
+    // Position phase
+    if (pos_valid) begin
+      if (phase) fail("position phase on an odd cycle");
+      if (exp_pos.size() == 0) begin
+        fail("unexpected position phase");
+      end else begin
+        entry = exp_pos.pop_front();
+        if (pos_tag != TagW'(entry.tag) || pos_in != entry.pos) fail("position operands");
+        if (cyc != entry.accept_cyc && cyc != entry.accept_cyc + 2) begin
+          fail("position phase not in the accept cycle or two after");
+        end
+        pos_pending.push_back('{entry.tag, cyc + draw(cfg.pos_min, cfg.pos_max), 1'b0});
+      end
+    end
+
+    // Outputs that are late
+    if (exp_pos.size() != 0 && cyc > exp_pos[0].accept_cyc + PosDelay) begin
+      fail($sformatf("no position phase for tag %0d", exp_pos[0].tag));
+      void'(exp_pos.pop_front());
+    end
+    if (exp_attr.size() != 0 && cyc > exp_attr[0].accept_cyc + OutputDelay) begin
+      fail($sformatf("no attribute request for tag %0d", exp_attr[0].tag));
+      void'(exp_attr.pop_front());
+    end
+    if (exp_append.size() != 0 && cyc > exp_append[0].accept_cyc + OutputDelay) begin
+      fail($sformatf("no append for tag %0d", exp_append[0].tag));
+      void'(exp_append.pop_front());
+    end
+
+    // Events into the intake
+    if (attr_done_valid) begin
+      t = int'(attr_done_tag);
+      tm[t].rec_cyc = cyc;
+      tm[t].rec_by_attr = 1'b1;
+      tm[t].fetch_err = attr_done_err;
+    end
+    for (int i = 0; i < NumTags; i++) begin
+      if (desc_resolved[i]) begin
+        tm[i].desc_cyc = cyc;
+        tm[i].desc_err = desc_error[i];
+      end
+    end
+    if (pos_done_valid) begin
+      t = int'(pos_done_tag);
+      tm[t].pos_cyc = cyc;
+      tm[t].cone = pos_done;
+    end
+
+    // Dispatch
+    if (disp_valid != exp_disp_valid || (disp_valid && disp_tag != TagW'(exp_disp_tag))) begin
+      fail($sformatf(
+           "dispatch %0d tag %0d, expected %0d tag %0d",
+           disp_valid,
+           disp_tag,
+           exp_disp_valid,
+           exp_disp_tag
+           ));
+    end
+    exp_disp_valid = 1'b0;
+    if (disp_valid) begin
+      t = int'(disp_tag);
+      if (tm[t].dispatched || !tm[t].in_use) fail("dispatch of a tag that is not waiting");
+      tm[t].dispatched = 1'b1;
+      tm[t].disp_cyc   = cyc;
+      dispatches_total++;
+      disp_count++;
+    end
+
+    // Dispatch info and cone row
+    if (disp_info_valid != exp_info_valid) fail("dispatch info valid");
+    if (disp_info_valid && exp_info_valid) begin
+      t = exp_info_tag;
+      if (disp_info.tag != TagMaxW'(t) || disp_info.secondary != tm[t].secondary ||
+          disp_info.status != tm[t].status || disp_info.fetch_err != tm[t].fetch_err ||
+          disp_info.desc_err != tm[t].desc_err) begin
+        fail($sformatf("dispatch info of tag %0d", t));
+      end
+      if (disp_cone != tm[t].cone) fail($sformatf("cone row of tag %0d", t));
+    end
+    exp_info_valid = disp_valid;
+    exp_info_tag   = int'(disp_tag);
+
+    // Free
+    if (free_valid) begin
+      t = int'(free_tag);
+      tm[t].in_use = 1'b0;
+      free_count++;
+      frees++;
+      frees_test++;
+    end
+  endtask
+
+  // First tag at or after the pointer, circularly
+  function automatic int rr_first(bit [NumTags-1:0] req, int ptr);
+    for (int i = 0; i < NumTags; i++) begin
+      if (req[(ptr+i)%NumTags]) return (ptr + i) % NumTags;
+    end
+    return Never;
+  endfunction
+
+  // Pick model for odd cycles
+  task automatic model_pick();
+    bit [NumTags-1:0] ready;
+    bit [NumTags-1:0] heads;
+    int pick;
+    int count;
+    ready = '0;
+    count = 0;
+    for (int t = 0; t < NumTags; t++) begin
+      ready[t] = pickable(t, cyc);
+      if (ready[t]) count++;
+    end
+    for (int t = 0; t < NumTags; t++) begin
+      if (ready[t] && tm[t].ready_cyc == Never) begin
+        tm[t].ready_cyc = cyc;
+        tm[t].ready_disp_count = disp_count;
+        tm[t].ready_alone = count == 1;
+      end
+      if (ready[t] && warp_head[t] && tm[t].head_disp_count == Never) begin
+        tm[t].head_disp_count = disp_count;
+      end
+    end
+    heads = ready & warp_head;
+    if (heads != 0) begin
+      pick = rr_first(heads, head_ptr);
+      head_ptr = (pick + 1) % NumTags;
+    end else if (ready != 0) begin
+      pick = rr_first(ready, any_ptr);
+      any_ptr = (pick + 1) % NumTags;
+    end else begin
+      pick = Never;
+    end
+    if (pick != Never) begin
+      exp_disp_valid = 1'b1;
+      exp_disp_tag   = pick;
+      record_wait(pick, heads[pick]);
+    end
+  endtask
+
+  task automatic record_wait(int t, bit head);
+    int last_event;
+    int latency;
+    int waited;
+    last_event = tm[t].pos_cyc;
+    if (tm[t].rec_cyc > last_event) last_event = tm[t].rec_cyc;
+    if (tm[t].desc_cyc > last_event) last_event = tm[t].desc_cyc;
+    latency = cyc + 1 - last_event;
+    waited  = disp_count - (head ? tm[t].head_disp_count : tm[t].ready_disp_count);
+    if (tm[t].ready_alone && tm[t].ready_cyc == cyc) begin
+      idle_samples++;
+      if (latency > idle_latency_max) idle_latency_max = latency;
+      idle_latency_hist[(latency>IdleLatencyBound)?IdleLatencyBound+1 : latency]++;
+      if (latency > IdleLatencyBound) fail($sformatf("idle dispatch latency %0d", latency));
+    end
+    if (head && waited > head_wait_max) head_wait_max = waited;
+    if (!head && waited > any_wait_max) any_wait_max = waited;
+  endtask
+
+  // Next-cycle stimulus from the models around the intake
+  task automatic drive_next();
+    int index;
+    int t;
+    bit [NumTags-1:0] resolved;
+    bit [NumTags-1:0] error;
+    bit [NumTags-1:0] heads;
+    bit retire;
+
+    // Traversal: hold the request until it is taken
+    if (!hit_req_valid || hit_req_ready) begin
+      if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
+        hit_req_valid <= 1'b1;
+        hit_req <= draw_request();
+      end else begin
+        hit_req_valid <= 1'b0;
+      end
+    end
+    lookup_ready <= draw(0, 99) < cfg.lookup_ready_pct;
+
+    // Fetch: one record per cycle, earliest due first
+    index = Never;
+    foreach (fetch_pending[i]) begin
+      if (fetch_pending[i].due <= cyc + 1 &&
+          (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
+        index = i;
+      end
+    end
+    attr_done_valid <= index != Never;
+    if (index != Never) begin
+      attr_done_tag <= TagW'(fetch_pending[index].tag);
+      attr_done_err <= fetch_pending[index].err;
+      fetch_pending.delete(index);
+    end else begin
+      attr_done_tag <= TagW'($urandom);
+      attr_done_err <= 1'($urandom);
+    end
+
+    // Descriptor cache: any number per cycle
+    resolved = '0;
+    error = '0;
+    for (int i = desc_pending.size() - 1; i >= 0; i--) begin
+      if (desc_pending[i].due <= cyc + 1) begin
+        resolved[desc_pending[i].tag] = 1'b1;
+        error[desc_pending[i].tag] = desc_pending[i].err;
+        desc_pending.delete(i);
+      end
+    end
+    desc_resolved <= resolved;
+    desc_error <= error;
+
+    // Position phase: one result per cycle
+    index = Never;
+    foreach (pos_pending[i]) begin
+      if (pos_pending[i].due <= cyc + 1 &&
+          (index == Never || pos_pending[i].due < pos_pending[index].due)) begin
+        index = i;
+      end
+    end
+    pos_done_valid <= index != Never;
+    if (index != Never) begin
+      pos_done_tag <= TagW'(pos_pending[index].tag);
+      pos_pending.delete(index);
+    end
+    pos_done <= krl_cone_entry_t'(ConeW'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    }));
+
+    // Reorder buffer: retire one finished warp head per cycle unless stalled
+    retire = 1'b0;
+    if (draw(0, 99) >= cfg.stall_pct) begin
+      for (int i = 0; i < NumWarps && !retire; i++) begin
+        int w;
+        w = (rob_ptr + i) % NumWarps;
+        if (warp_list[w].size() != 0) begin
+          t = warp_list[w][0];
+          if (tm[t].dispatched && cyc >= tm[t].disp_cyc + draw(cfg.rob_min, cfg.rob_max)) begin
+            retire = 1'b1;
+            void'(warp_list[w].pop_front());
+            rob_ptr = (w + 1) % NumWarps;
+            free_tag <= TagW'(t);
+          end
+        end
+      end
+    end
+    free_valid <= retire;
+    heads = '0;
+    foreach (warp_list[w]) begin
+      if (warp_list[w].size() != 0) heads[warp_list[w][0]] = 1'b1;
+    end
+    warp_head <= heads;
+  endtask
+
+  // Main loop
+  always @(posedge clk) begin
+    cyc++;
+    if (!rst_n) begin
+      if (hit_req_ready) fail("ready in reset");
+      clear_model();
+      drive_reset();
+      first_after_reset = 1'b1;
+    end else begin
+      check_cycle();
+      first_after_reset = 1'b0;
+      if (phase) model_pick();
+      if (cfg.name == "throughput" && test_cyc < cfg.cycles) begin
+        throughput_cycles++;
+        if (hit_req_valid && hit_req_ready) throughput_accepts++;
+      end
+      test_cyc++;
+      drive_next();
+    end
+  end
+
+  // Test sequence, each test ending in a reset under traffic unless it drains
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic check_drained();
+    if (accepts_test != frees_test) begin
+      fail($sformatf("%0d accepted, %0d freed", accepts_test, frees_test));
+    end
+    foreach (tm[t]) begin
+      if (tm[t].in_use) fail($sformatf("tag %0d still allocated", t));
+    end
+    if (exp_attr.size() != 0 || exp_append.size() != 0 || exp_pos.size() != 0) begin
+      fail("outputs still expected after the drain");
+    end
+  endtask
+
+  initial begin
+    // name, cycles, drain, valid, lookup ready, specials, fetch, fetch error,
+    // descriptor, descriptor error, position, reorder buffer, stall
+    tests.push_back('{"random", 6000, 0, 80, 90, 30, 20, 120, 5, 1, 40, 5, 28, 32, 4, 30, 30});
+    tests.push_back('{"position last", 4000, 0, 90, 95, 20, 2, 10, 5, 1, 5, 5, 30, 40, 2, 10, 10});
+    tests.push_back('{"descriptor last", 4000, 0, 90, 95, 20, 2, 10, 5, 20, 60, 20, 4, 8, 2, 10, 10
+                    });
+    tests.push_back('{"errors only", 3000, 0, 90, 95, 100, 2, 10, 0, 1, 5, 0, 4, 30, 2, 10, 10});
+    tests.push_back('{"tags exhausted", 4000, 0, 100, 100, 10, 20, 80, 5, 1, 30, 5, 28, 32, 10, 40,
+                    95});
+    tests.push_back('{"lookup stalls", 3000, 0, 100, 40, 10, 5, 40, 5, 1, 10, 5, 28, 32, 2, 10, 10
+                    });
+    tests.push_back('{"throughput", 6000, 1, 100, 100, 0, 30, 60, 0, 1, 6, 0, 28, 32, 2, 6, 0});
+    tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 28, 32, 4, 30, 30});
+
+    errors = 0;
+    cyc = 0;
+    disp_count = 0;
+    idle_latency_max = 0;
+    head_wait_max = 0;
+    any_wait_max = 0;
+    foreach (idle_latency_hist[i]) idle_latency_hist[i] = 0;
+    rst_n = 1'b0;
+    cfg   = tests[0];
+
+    foreach (tests[i]) begin
+      cfg = tests[i];
+      test_cyc = 0;
+      apply_reset();
+      wait (test_cyc >= cfg.cycles);
+      if (cfg.drain != 0) begin
+        wait (test_cyc >= cfg.cycles + 2000);
+        @(posedge clk);
+        check_drained();
+      end
+      $display("test %-16s accepted %0d freed %0d", cfg.name, accepts_test, frees_test);
+    end
+
+    rst_n <= 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+
+    $display("hits accepted %0d, errored %0d, dispatched %0d", accepts, errored_hits,
+             dispatches_total);
+    $display("throughput %0d accepts in %0d cycles", throughput_accepts, throughput_cycles);
+    $display("idle dispatch latency max %0d over %0d samples", idle_latency_max, idle_samples);
+    for (int i = 0; i <= IdleLatencyBound; i++) begin
+      $display("  latency %0d: %0d", i, idle_latency_hist[i]);
+    end
+    $display("  latency over %0d: %0d", IdleLatencyBound, idle_latency_hist[IdleLatencyBound+1]);
+    $display("dispatch slots waited, warp heads max %0d, other tags max %0d", head_wait_max,
+             any_wait_max);
+    if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

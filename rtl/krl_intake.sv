@@ -1,0 +1,362 @@
+// Hit intake, per-tag state and dispatch
+//
+// We accept at most one hit per even cycle, screen its FP32 fields, give it a
+// tag and send the descriptor lookup in the accept cycle. The attribute read
+// and the warp-list append follow a cycle later and the position phase starts
+// two cycles later. A tag dispatches once its position phase, record and
+// descriptor are all in, and dispatch reads the cone table row for the
+// attribute phase.
+module krl_intake
+  import krl_pkg::*;
+#(
+    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    parameter type hit_req_t = krl_hit_req_t,
+    localparam int unsigned NumTags = Cfg.num_tags,
+    localparam int unsigned TagW = tag_w(Cfg)
+) (
+    input logic clk_i,
+    // Reset is also read as data, to hold hit_req_ready_o low
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic phase_i,
+
+    // Hit request
+    input  logic     hit_req_valid_i,
+    output logic     hit_req_ready_o,
+    input  hit_req_t hit_req_i,
+
+    // Attribute fetch
+    output logic             attr_req_valid_o,
+    output logic [ TagW-1:0] attr_req_tag_o,
+    output logic [AddrW-1:0] attr_req_addr_o,
+    input  logic             attr_done_valid_i,
+    input  logic [ TagW-1:0] attr_done_tag_i,
+    input  logic             attr_done_err_i,
+
+    // Descriptor cache
+    output logic               lookup_valid_o,
+    input  logic               lookup_ready_i,
+    output logic [   TagW-1:0] lookup_tag_o,
+    output logic [ TexIdW-1:0] lookup_tex_id_o,
+    input  logic [NumTags-1:0] desc_resolved_i,
+    input  logic [NumTags-1:0] desc_error_i,
+
+    // Position phase
+    output logic                       pos_valid_o,
+    output logic            [TagW-1:0] pos_tag_o,
+    output krl_pos_in_t                pos_o,
+    input  logic                       pos_done_valid_i,
+    input  logic            [TagW-1:0] pos_done_tag_i,
+    input  krl_cone_entry_t            pos_done_i,
+
+    // Warp lists
+    output logic               append_valid_o,
+    output logic [   TagW-1:0] append_tag_o,
+    output logic [  WarpW-1:0] append_warp_o,
+    output logic [  LaneW-1:0] append_lane_o,
+    input  logic [NumTags-1:0] warp_head_i,
+    input  logic               free_valid_i,
+    input  logic [   TagW-1:0] free_tag_i,
+
+    // Dispatch
+    output logic                       disp_valid_o,
+    output logic            [TagW-1:0] disp_tag_o,
+    output logic                       disp_info_valid_o,
+    output krl_disp_info_t             disp_info_o,
+    output krl_cone_entry_t            disp_cone_o
+);
+
+  typedef struct packed {
+    logic        secondary;
+    krl_status_e status;
+  } tag_info_t;
+
+  localparam int unsigned ConeW = $bits(krl_cone_entry_t);
+  localparam int unsigned InfoW = $bits(tag_info_t);
+
+  logic                      tag_avail;
+  logic        [   TagW-1:0] new_tag;
+  krl_pos_in_t               raw_pos;
+  krl_pos_in_t               flushed_pos;
+  krl_status_e               screen_status;
+  logic                      screen_ok;
+  logic                      accept;
+
+  logic                      attr_req_valid_q;
+  logic                      append_valid_q;
+  logic                      pos_valid_q;
+  logic        [   TagW-1:0] accept_tag_q;
+  logic        [  AddrW-1:0] attr_addr_q;
+  logic        [  WarpW-1:0] warp_q;
+  logic        [  LaneW-1:0] lane_q;
+  krl_pos_in_t               pos_q;
+
+  logic        [NumTags-1:0] alloc_vec;
+  logic        [NumTags-1:0] attr_vec;
+  logic        [NumTags-1:0] pos_vec;
+  logic        [NumTags-1:0] disp_vec;
+  logic        [NumTags-1:0] free_vec;
+  logic        [NumTags-1:0] clear_vec;
+  logic        [NumTags-1:0] error_alloc_vec;
+
+  logic        [NumTags-1:0] allocated_q;
+  logic        [NumTags-1:0] pos_done_q;
+  logic        [NumTags-1:0] rec_done_q;
+  logic        [NumTags-1:0] desc_done_q;
+  logic        [NumTags-1:0] dispatched_q;
+  logic        [NumTags-1:0] fetch_err_q;
+  logic        [NumTags-1:0] desc_err_q;
+  logic        [NumTags-1:0] ready;
+
+  tag_info_t                 info_wr;
+  tag_info_t                 info_rd;
+  logic                      disp_info_valid_q;
+  logic        [   TagW-1:0] disp_tag_q;
+  logic                      disp_fetch_err_q;
+  logic                      disp_desc_err_q;
+
+  // Tag free list
+  krl_tag_alloc #(
+      .NumTags(NumTags)
+  ) u_tag_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (accept),
+      .avail_o     (tag_avail),
+      .tag_o       (new_tag),
+      .free_valid_i(free_valid_i),
+      .free_tag_i  (free_tag_i)
+  );
+
+  // Screening
+  always_comb begin
+    raw_pos.w     = hit_req_i.w;
+    raw_pos.gamma = hit_req_i.gamma;
+    raw_pos.t     = hit_req_i.t;
+    raw_pos.dir   = hit_req_i.dir;
+    raw_pos.pos   = hit_req_i.pos;
+  end
+
+  krl_screen u_screen (
+      .raw_i    (raw_pos),
+      .flushed_o(flushed_pos),
+      .status_o (screen_status)
+  );
+
+  assign screen_ok = !status_is_error(screen_status);
+
+  // Accept
+  // Ready takes the reset input itself so that it is low throughout reset and
+  // can still be high in the first cycle after it.
+  assign hit_req_ready_o = rst_ni && !phase_i && tag_avail && lookup_ready_i;
+  assign accept = hit_req_valid_i && hit_req_ready_o;
+
+  // Descriptor lookup in the accept cycle
+  assign lookup_valid_o = accept && screen_ok;
+  assign lookup_tag_o = new_tag;
+  assign lookup_tex_id_o = hit_req_i.tex_id;
+
+  // Attribute read, append and position phase
+  // The position operands wait for the next even cycle, two clocks after
+  // accept, because the position phase only starts on even cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attr_req_valid_q <= 1'b0;
+      append_valid_q   <= 1'b0;
+      pos_valid_q      <= 1'b0;
+      accept_tag_q     <= '0;
+      attr_addr_q      <= '0;
+      warp_q           <= '0;
+      lane_q           <= '0;
+    end else begin
+      attr_req_valid_q <= accept && screen_ok;
+      append_valid_q   <= accept;
+      pos_valid_q      <= accept || (pos_valid_q && phase_i);
+      if (accept) begin
+        accept_tag_q <= new_tag;
+        attr_addr_q  <= {hit_req_i.rec_addr[AddrW-1:RecordAlignW], {RecordAlignW{1'b0}}};
+        warp_q       <= hit_req_i.warp;
+        lane_q       <= hit_req_i.lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      pos_q <= flushed_pos;
+    end
+  end
+
+  assign attr_req_valid_o = attr_req_valid_q;
+  assign attr_req_tag_o   = accept_tag_q;
+  assign attr_req_addr_o  = attr_addr_q;
+
+  assign append_valid_o   = append_valid_q;
+  assign append_tag_o     = accept_tag_q;
+  assign append_warp_o    = warp_q;
+  assign append_lane_o    = lane_q;
+
+  assign pos_valid_o      = pos_valid_q && !phase_i;
+  assign pos_tag_o        = accept_tag_q;
+  assign pos_o            = pos_q;
+
+  // Per-tag events
+  always_comb begin
+    alloc_vec                 = '0;
+    attr_vec                  = '0;
+    pos_vec                   = '0;
+    disp_vec                  = '0;
+    free_vec                  = '0;
+    alloc_vec[new_tag]        = accept;
+    attr_vec[attr_done_tag_i] = attr_done_valid_i;
+    pos_vec[pos_done_tag_i]   = pos_done_valid_i;
+    disp_vec[disp_tag_o]      = disp_valid_o;
+    free_vec[free_tag_i]      = free_valid_i;
+  end
+
+  assign clear_vec = alloc_vec | free_vec;
+  assign error_alloc_vec = screen_ok ? '0 : alloc_vec;
+
+  // Per-tag state
+  // A hit that fails screening sends no read and no lookup, so its record
+  // and descriptor count as done from accept on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q  <= '0;
+      pos_done_q   <= '0;
+      rec_done_q   <= '0;
+      desc_done_q  <= '0;
+      dispatched_q <= '0;
+      fetch_err_q  <= '0;
+      desc_err_q   <= '0;
+    end else begin
+      allocated_q  <= (allocated_q | alloc_vec) & ~free_vec;
+      pos_done_q   <= (pos_done_q & ~clear_vec) | pos_vec;
+      rec_done_q   <= (rec_done_q & ~clear_vec) | attr_vec | error_alloc_vec;
+      desc_done_q  <= (desc_done_q & ~clear_vec) | desc_resolved_i | error_alloc_vec;
+      dispatched_q <= (dispatched_q & ~clear_vec) | disp_vec;
+      fetch_err_q  <= (fetch_err_q & ~clear_vec) | (attr_vec & {NumTags{attr_done_err_i}});
+      desc_err_q   <= (desc_err_q & ~clear_vec) | (desc_resolved_i & desc_error_i);
+    end
+  end
+
+  // Ready rule
+  // The record event feeds the pick directly. It is normally the last of the
+  // three, and taking it here saves a cycle from RLAST to dispatch.
+  assign ready = allocated_q & pos_done_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
+
+  // Dispatch pick
+  krl_dispatch #(
+      .NumTags(NumTags)
+  ) u_dispatch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i),
+      .ready_i     (ready),
+      .head_i      (warp_head_i),
+      .disp_valid_o(disp_valid_o),
+      .disp_tag_o  (disp_tag_o)
+  );
+
+  // Cone table
+  krl_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(ConeW)
+  ) u_cone_table (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (pos_done_valid_i),
+      .wr_addr_i(pos_done_tag_i),
+      .wr_data_i(pos_done_i),
+      .rd_en_i  (disp_valid_o),
+      .rd_addr_i(disp_tag_o),
+      .rd_data_o(disp_cone_o)
+  );
+
+  // Secondary flag and screening status, written at accept
+  assign info_wr.secondary = hit_req_i.secondary;
+  assign info_wr.status = screen_status;
+
+  krl_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(InfoW)
+  ) u_info_table (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (accept),
+      .wr_addr_i(new_tag),
+      .wr_data_i(info_wr),
+      .rd_en_i  (disp_valid_o),
+      .rd_addr_i(disp_tag_o),
+      .rd_data_o(info_rd)
+  );
+
+  // Dispatch info, one cycle after dispatch with the RAM reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_info_valid_q <= 1'b0;
+      disp_tag_q        <= '0;
+      disp_fetch_err_q  <= 1'b0;
+      disp_desc_err_q   <= 1'b0;
+    end else begin
+      disp_info_valid_q <= disp_valid_o;
+      if (disp_valid_o) begin
+        disp_tag_q       <= disp_tag_o;
+        disp_fetch_err_q <= fetch_err_q[disp_tag_o];
+        disp_desc_err_q  <= desc_err_q[disp_tag_o];
+      end
+    end
+  end
+
+  assign disp_info_valid_o     = disp_info_valid_q;
+  assign disp_info_o.tag       = TagMaxW'(disp_tag_q);
+  assign disp_info_o.secondary = info_rd.secondary;
+  assign disp_info_o.status    = info_rd.status;
+  assign disp_info_o.fetch_err = disp_fetch_err_q;
+  assign disp_info_o.desc_err  = disp_desc_err_q;
+
+  // Unused request bits
+  logic unused_rec_addr;
+  assign unused_rec_addr = ^hit_req_i.rec_addr[RecordAlignW-1:0];
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NumTags-1:0] waiting;
+  assign waiting = allocated_q & ~dispatched_q;
+
+  no_ready_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !hit_req_ready_o);
+  ready_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_req_ready_o |-> !phase_i);
+  alloc_free_tag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !allocated_q[new_tag]);
+  free_allocated_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_i |-> allocated_q[free_tag_i] && dispatched_q[free_tag_i]);
+  attr_done_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    attr_done_valid_i |-> waiting[attr_done_tag_i] && !rec_done_q[attr_done_tag_i]);
+  pos_done_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pos_done_valid_i |-> waiting[pos_done_tag_i] && !pos_done_q[pos_done_tag_i]);
+  desc_done_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (desc_resolved_i & ~(waiting & ~desc_done_q)) == '0);
+  desc_error_resolved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (desc_error_i & ~desc_resolved_i) == '0);
+  disp_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    disp_valid_o |-> waiting[disp_tag_o] && pos_done_q[disp_tag_o] && rec_done_q[disp_tag_o]
+      && desc_done_q[disp_tag_o]);
+  disp_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> !phase_i);
+  disp_spacing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |=> !disp_valid_o);
+  pos_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o |-> !phase_i);
+  lookup_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_o |-> lookup_ready_i);
+`endif
+
+endmodule

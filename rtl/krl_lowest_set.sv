@@ -1,0 +1,32 @@
+// Index of the lowest set bit, as a balanced tree
+module krl_lowest_set #(
+    parameter  int unsigned Width  = 128,
+    localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
+) (
+    input  logic [ Width-1:0] vec_i,
+    output logic              found_o,
+    output logic [IndexW-1:0] index_o
+);
+
+  localparam int unsigned Leaves = 2 ** IndexW;
+
+  // Heap order: node n has children 2n and 2n+1, leaves sit at Leaves + i
+  logic [2*Leaves-1:1] node_found;
+  logic [  IndexW-1:0] node_index [2*Leaves];
+
+  always_comb begin
+    node_index[0] = '0;
+    for (int unsigned i = 0; i < Leaves; i++) begin
+      node_found[Leaves+i] = (i < Width) ? vec_i[i] : 1'b0;
+      node_index[Leaves+i] = IndexW'(i);
+    end
+    for (int unsigned n = Leaves - 1; n >= 1; n--) begin
+      node_found[n] = node_found[2*n] | node_found[2*n+1];
+      node_index[n] = node_found[2*n] ? node_index[2*n] : node_index[2*n+1];
+    end
+  end
+
+  assign found_o = node_found[1];
+  assign index_o = node_index[1];
+
+endmodule
