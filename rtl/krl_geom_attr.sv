@@ -1,0 +1,300 @@
+// Attribute phase of the triangle geometry
+//
+// We screen the record's UV values, take the UV edges as exact high and low
+// pairs and form A_uv from the exact partial products with one rounding, as
+// the position phase does for c. The texture extent W * H is converted to FP32
+// beside it, and one SFU lane returns log2|A_uv| and log2(W * H). Hits arrive
+// on odd cycles, at most one every two clocks, and leave after a fixed latency.
+module krl_geom_attr
+  import krl_pkg::*;
+#(
+    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    parameter type in_t = krl_attr_in_t,
+    parameter type out_t = krl_attr_out_t,
+    parameter type sfu_req_t = krl_sfu_req_t,
+    parameter type sfu_rsp_t = krl_sfu_rsp_t,
+    localparam int unsigned Lanes = sfu_attr_lanes(Cfg)
+) (
+    input logic clk_i,
+    // The assertions' disable iff samples the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic phase_i,
+
+    input logic in_valid_i,
+    input in_t  in_i,
+
+    output sfu_req_t [Lanes-1:0] sfu_req_o,
+    input  sfu_rsp_t [Lanes-1:0] sfu_rsp_i,
+
+    output logic out_valid_o,
+    output out_t out_o
+);
+
+  localparam int unsigned NumVerts = 3;
+  localparam int unsigned NumCoords = 2;
+  localparam int unsigned CoordU = 0;
+  localparam int unsigned CoordV = 1;
+  localparam int unsigned CrossTerms = 8;
+  localparam int unsigned CrossWinW = 96;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned MantW = FracW + 1;
+  localparam int unsigned MagW = ExpW + FracW;
+  localparam logic [ExpW-1:0] ExpMax = '1;
+  localparam int unsigned Bias = 127;
+  localparam int unsigned SizeW = ExtentW + 1;
+  localparam int unsigned AreaW = 2 * SizeW;
+  localparam int unsigned AreaCountW = $clog2(AreaW + 1);
+  localparam int unsigned AreaLowW = AreaW - MantW;
+  localparam int unsigned ExpCalcW = ExpW + 2;
+
+  // Schedule in cycles after the hit is presented
+  localparam int unsigned DiffLat = 5;
+  localparam int unsigned SopLat = 6;
+  localparam int unsigned AreaStages = 3;
+  localparam int unsigned EdgeCycle = 0;
+  localparam int unsigned CrossCycle = EdgeCycle + DiffLat + 1;
+  localparam int unsigned AuvLogCycle = CrossCycle + SopLat;
+  localparam int unsigned WhLogCycle = AuvLogCycle - 1;
+  localparam int unsigned WhCycle = WhLogCycle - AreaStages;
+  localparam int unsigned Latency = AuvLogCycle + SfuLat;
+
+  // Delay lines shift every other cycle. Slot m of a line whose first register
+  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
+  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
+    return (read_cycle - load_cycle - 1) / 2;
+  endfunction
+
+  localparam int unsigned CtxSlot = slot_for(EdgeCycle, Latency);
+  localparam int unsigned SizeSlot = slot_for(EdgeCycle, WhCycle);
+
+  typedef logic signed [ExpCalcW-1:0] exp_calc_t;
+
+  typedef struct packed {
+    fp32_t hi;
+    fp32_t lo;
+  } pair_t;
+
+  typedef struct packed {
+    fp32_t [CrossTerms-1:0] a;
+    fp32_t [CrossTerms-1:0] b;
+    logic [CrossTerms-1:0]  neg;
+  } cross_terms_t;
+
+  typedef struct packed {
+    krl_disp_info_t  info;
+    krl_cone_entry_t cone;
+    logic            record_err;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [SizeW-1:0] height;
+    logic [SizeW-1:0] width;
+  } size_t;
+
+  // p * q - r * s from every partial product of the pairs
+  function automatic cross_terms_t cross_terms(pair_t p, pair_t q, pair_t r, pair_t s);
+    cross_terms_t terms;
+    terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
+    terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};
+    terms.neg = 8'b0000_1111;
+    return terms;
+  endfunction
+
+  // Record screen
+  fp32_t [NumVerts-1:0][NumCoords-1:0] uv;
+  logic record_err;
+
+  always_comb begin
+    record_err = 1'b0;
+    for (int k = 0; k < NumVerts; k++) begin
+      for (int j = 0; j < NumCoords; j++) begin
+        uv[k][j] = in_i.record.uv[k][j];
+        if (uv[k][j][MagW-1:FracW] == ExpMax) begin
+          record_err = 1'b1;
+        end
+        if (uv[k][j][MagW-1:FracW] == '0) begin
+          uv[k][j][MagW-1:0] = '0;
+        end
+      end
+    end
+  end
+
+  // Valid, context and extent lines
+  logic [Latency:1] valid_q;
+  fp32_t [NumCoords-1:0] uv0_q, uv2_q;
+  ctx_t  [ CtxSlot:0] ctx_q;
+  size_t [SizeSlot:0] size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], in_valid_i};
+    end
+  end
+
+  ctx_t  ctx_in;
+  size_t size_in;
+
+  always_comb begin
+    ctx_in.info = in_i.info;
+    ctx_in.cone = in_i.cone;
+    ctx_in.record_err = record_err;
+    size_in.height = SizeW'(in_i.desc.height_m1) + 1'b1;
+    size_in.width = SizeW'(in_i.desc.width_m1) + 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      uv0_q  <= uv[0];
+      uv2_q  <= uv[2];
+      ctx_q  <= {ctx_q[CtxSlot-1:0], ctx_in};
+      size_q <= {size_q[SizeSlot-1:0], size_in};
+    end
+  end
+
+  // UV edges: first edge on odd cycles, second on even cycles
+  pair_t edge_u, edge_v, edge1_u_q, edge1_v_q;
+
+  krl_fp_two_diff #(
+      .Latency(DiffLat)
+  ) u_diff_u (
+      .clk_i(clk_i),
+      .a_i  (phase_i ? uv[1][CoordU] : uv2_q[CoordU]),
+      .b_i  (phase_i ? uv[0][CoordU] : uv0_q[CoordU]),
+      .hi_o (edge_u.hi),
+      .lo_o (edge_u.lo)
+  );
+
+  krl_fp_two_diff #(
+      .Latency(DiffLat)
+  ) u_diff_v (
+      .clk_i(clk_i),
+      .a_i  (phase_i ? uv[1][CoordV] : uv2_q[CoordV]),
+      .b_i  (phase_i ? uv[0][CoordV] : uv0_q[CoordV]),
+      .hi_o (edge_v.hi),
+      .lo_o (edge_v.lo)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!phase_i) begin
+      edge1_u_q <= edge_u;
+      edge1_v_q <= edge_v;
+    end
+  end
+
+  // A_uv = du1 * dv2 - du2 * dv1
+  cross_terms_t auv_terms;
+  fp32_t auv;
+
+  assign auv_terms = cross_terms(edge1_u_q, edge_v, edge_u, edge1_v_q);
+
+  krl_fp_sop #(
+      .NumTerms(CrossTerms),
+      .WinW    (CrossWinW),
+      .Latency (SopLat)
+  ) u_cross (
+      .clk_i(clk_i),
+      .a_i  (auv_terms.a),
+      .b_i  (auv_terms.b),
+      .neg_i(auv_terms.neg),
+      .res_o(auv)
+  );
+
+  // W * H, exact, then rounded to FP32
+  logic [AreaW-1:0] area_q;
+  logic [AreaCountW-1:0] area_zeros;
+  logic [AreaW-1:0] area_norm_q;
+  exp_calc_t area_exp_q;
+  fp32_t area_fp_q;
+
+  always_ff @(posedge clk_i) begin
+    area_q <= size_q[SizeSlot].width * size_q[SizeSlot].height;
+  end
+
+  krl_fp_lzc #(
+      .Width(AreaW)
+  ) u_area_lzc (
+      .in_i   (area_q),
+      .count_o(area_zeros)
+  );
+
+  always_ff @(posedge clk_i) begin
+    area_norm_q <= area_q << area_zeros;
+    area_exp_q  <= exp_calc_t'(Bias + AreaW - 1) - exp_calc_t'(area_zeros);
+  end
+
+  logic [MantW-1:0] area_mant;
+  logic area_round_up;
+  logic [MantW:0] area_rounded;
+
+  always_comb begin
+    area_mant = area_norm_q[AreaW-1-:MantW];
+    area_round_up = area_norm_q[AreaLowW-1] && ((|area_norm_q[AreaLowW-2:0]) || area_mant[0]);
+    area_rounded = {1'b0, area_mant} + (MantW + 1)'(area_round_up);
+  end
+
+  // Extents are at least one, so the product is never zero.
+  always_ff @(posedge clk_i) begin
+    if (area_rounded[MantW]) begin
+      area_fp_q <= {1'b0, ExpW'(area_exp_q + 1'b1), {FracW{1'b0}}};
+    end else begin
+      area_fp_q <= {1'b0, area_exp_q[ExpW-1:0], area_rounded[FracW-1:0]};
+    end
+  end
+
+  // Logarithms: W * H on even cycles, A_uv on odd cycles
+  always_comb begin
+    sfu_req_o = '0;
+    sfu_req_o[0].valid = valid_q[WhLogCycle] || valid_q[AuvLogCycle];
+    sfu_req_o[0].op = KrlSfuLog2;
+    sfu_req_o[0].operand = phase_i ? auv : area_fp_q;
+  end
+
+  krl_log_t log_wh_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      log_wh_q <= sfu_rsp_i[0].log2;
+    end
+  end
+
+  // Result to the cone update
+  always_comb begin
+    out_o            = '0;
+    out_o.info       = ctx_q[CtxSlot].info;
+    out_o.cone       = ctx_q[CtxSlot].cone;
+    out_o.log_auv    = sfu_rsp_i[0].log2;
+    out_o.auv_zero   = sfu_rsp_i[0].is_zero;
+    out_o.log_wh     = log_wh_q;
+    out_o.record_err = ctx_q[CtxSlot].record_err;
+  end
+
+  assign out_valid_o = valid_q[Latency];
+
+  // Fields that the attribute phase does not read yet
+  logic unused_in;
+  always_comb begin
+    unused_in = ^in_i.record.nrm;
+    for (int l = 0; l < Lanes; l++) begin
+      unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
+      if (l > 0) begin
+        unused_in ^= ^{sfu_rsp_i[l].is_zero, sfu_rsp_i[l].log2};
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  in_odd_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> phase_i);
+  rsp_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[WhLogCycle+SfuLat] || valid_q[Latency] |-> sfu_rsp_i[0].valid);
+  out_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !phase_i);
+`endif
+
+endmodule
