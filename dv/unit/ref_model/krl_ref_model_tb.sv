@@ -1,0 +1,472 @@
+// Self-test of the reference model on hand-computed hits
+package krl_ref_model_test_pkg;
+  import krl_pkg::*;
+
+  `include "krl_ref_model.sv"
+  `include "krl_accuracy.sv"
+  `include "krl_cases.sv"
+endpackage
+
+module krl_ref_model_tb;
+  import krl_pkg::*;
+  import krl_ref_model_test_pkg::*;
+
+  localparam int NumRandomTriangles = 4000;
+
+  krl_ref_model model;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR: %s", what);
+    end
+  endfunction
+
+  function automatic real log2(real value);
+    return $ln(value) / $ln(2.0);
+  endfunction
+
+  function automatic real pow2(int exponent);
+    return $bitstoreal({1'b0, 11'(exponent + 1023), 52'h0});
+  endfunction
+
+  function automatic krl_lod_t lod_code(real value);
+    return krl_lod_t'($rtoi($floor(value * 256.0 + 0.5)));
+  endfunction
+
+  function automatic krl_lod_regs_t default_regs();
+    return
+    '{
+        lod_bias: LodBiasReset,
+        lod_min: LodMinReset,
+        lod_max: LodMaxReset,
+        nd_clamp: NdClampReset
+    }
+    ;
+  endfunction
+
+  function automatic void blank(output krl_hit_req_t req, output logic [31:0] rec_words[16],
+                                output logic [31:0] desc_words[8]);
+    req = '0;
+    req.secondary = 1'b1;
+    foreach (rec_words[i]) rec_words[i] = '0;
+    foreach (desc_words[i]) desc_words[i] = '0;
+  endfunction
+
+  function automatic void load(string wanted, output krl_hit_req_t req,
+                               output logic [31:0] rec_words[16],
+                               output logic [31:0] desc_words[8]);
+    string case_name;
+    for (int index = 0; index < krl_cases::count(); index++) begin
+      krl_cases::fill(index, case_name, req, rec_words, desc_words);
+      if (case_name == wanted) return;
+    end
+    $fatal(1, "no case %s", wanted);
+  endfunction
+
+  // λ of a hit whose exact value is known in closed form
+  function automatic void expect_lod(string label, krl_hit_req_t req, logic [31:0] rec_words[16],
+                                     logic [31:0] desc_words[8], krl_lod_regs_t regs,
+                                     real closed_form);
+    krl_hit_rsp_t rsp;
+    real difference;
+    rsp = model.predict(req, rec_words, desc_words, 1'b0, 1'b0, regs);
+    difference = model.last_lod_exact - closed_form;
+    check(rsp.status == KrlStOk, $sformatf("%s: status 0x%h", label, rsp.status));
+    check(model.last_lod_valid, $sformatf("%s: last_lod_valid low", label));
+    check(difference < 1.0e-9 && difference > -1.0e-9, $sformatf(
+          "%s: exact %.12f, closed form %.12f", label, model.last_lod_exact, closed_form));
+    check(rsp.lod == lod_code(closed_form) && rsp.lod_minor == rsp.lod, $sformatf(
+          "%s: lod 0x%h, closed form %.6f", label, rsp.lod, closed_form));
+  endfunction
+
+  // Right triangle with legs a and b on the plane normal to one axis, UV legs s and r
+  task automatic right_triangle(int normal_axis, real a, real b, real s, real r, real w, real tilt,
+                                int width, int height, real bias);
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_lod_regs_t regs;
+    real origin[3];
+    int first, second;
+    real   closed_form;
+    string label;
+    blank(req, rec_words, desc_words);
+    first  = (normal_axis + 1) % 3;
+    second = (normal_axis + 2) % 3;
+    origin = '{0.5, -0.25, 3.0};
+    for (int vertex = 0; vertex < 3; vertex++)
+      for (int axis = 0; axis < 3; axis++) req.pos[vertex][axis] = krl_cases::f32(origin[axis]);
+    req.pos[1][first] = krl_cases::f32(origin[first] + a);
+    req.pos[2][second] = krl_cases::f32(origin[second] + b);
+    req.dir[normal_axis] = krl_cases::f32(-1.0);
+    req.dir[first] = krl_cases::f32(tilt);
+    req.w = krl_cases::f32(w);
+    req.gamma = krl_cases::f32(0.0);
+    req.t = krl_cases::f32(1.0);
+    rec_words[0] = krl_cases::f32(0.25);
+    rec_words[1] = krl_cases::f32(0.5);
+    rec_words[2] = krl_cases::f32(0.25 + s);
+    rec_words[3] = krl_cases::f32(0.5);
+    rec_words[4] = krl_cases::f32(0.25);
+    rec_words[5] = krl_cases::f32(0.5 + r);
+    desc_words[0] = {16'(height - 1), 16'(width - 1)};
+    regs = default_regs();
+    regs.lod_bias = lod_code(bias);
+    closed_form = log2(w) + log2(s * r) / 2.0 - log2(a * b) / 2.0 + log2(1.0 + tilt * tilt) / 2.0 +
+        log2(real'(width) * real'(height)) / 2.0 + bias;
+    label = $sformatf("right triangle axis %0d legs %g %g uv %g %g w %g tilt %g", normal_axis, a, b,
+                      s, r, w, tilt);
+    expect_lod(label, req, rec_words, desc_words, regs, closed_form);
+  endtask
+
+  // Dyadic value m * 2^e with an 8-bit mantissa
+  function automatic real dyadic(int low_exponent, int high_exponent);
+    int mantissa;
+    int exponent;
+    mantissa = 128 + $urandom_range(127);
+    exponent = low_exponent + $urandom_range(high_exponent - low_exponent);
+    return real'(mantissa) * pow2(exponent - 7);
+  endfunction
+
+  task automatic test_right_triangles();
+    int axis;
+    real a, b, u, v, w, tilt, bias;
+    right_triangle(2, 1.0, 1.0, 1.0, 1.0, 1.0, 0.0, 1, 1, 0.0);
+    right_triangle(2, 2.0, 0.5, 1.0, 1.0, pow2(-12), 0.0, 1, 1, 0.0);
+    right_triangle(2, 0.75, 3.0, 0.5, 0.25, 0.375, 0.0, 1, 1, 0.0);
+    right_triangle(0, pow2(-8), 1.0, 1.0, 1.0, pow2(-6), 0.0, 1, 1, 0.0);
+    right_triangle(1, 1.0, pow2(-20), 0.125, 1.0, pow2(-20), 0.0, 1, 1, -1.5);
+    right_triangle(2, 1.0, 1.0, 1.0, 1.0, 1.0, 1.0, 1, 1, 0.0);
+    right_triangle(0, 1.0, 1.0, 1.0, 1.0, 1.0, 3.0, 1024, 512, 0.25);
+    right_triangle(1, 3.0, 5.0, 0.75, 0.625, 10.0, 0.0, 65536, 1, 2.0);
+    for (int i = 0; i < NumRandomTriangles; i++) begin
+      axis = $urandom_range(2);
+      a = dyadic(-12, 8);
+      b = dyadic(-12, 8);
+      u = dyadic(-10, -1);
+      v = dyadic(-10, -1);
+      w = dyadic(-16, 6);
+      tilt = i % 4 == 0 ? 0.0 : dyadic(-4, 4);
+      bias = real'($signed(9'($urandom))) / 64.0;
+      right_triangle(axis, a, b, u, v, w, tilt, 1 + $urandom_range(4095), 1 + $urandom_range(4095),
+                     bias);
+    end
+  endtask
+
+  // Directed cases with λ known in closed form
+  task automatic test_closed_form_cases();
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    string case_name;
+    real base_w, base_uv, base_wh, h, geometry, graze, closed_form;
+    string clamped[3] = '{"grazing_past_clamp", "grazing_below_clamp", "ray_in_plane"};
+    string focus  [2] = '{"cone_before_focus", "cone_past_focus"};
+    base_w  = log2(15.0) - 10.0;
+    base_uv = log2(0.421875) / 2.0;
+    base_wh = 8.5;
+
+    // Cross product 6.5 * 2^-26 + 3 * 2^-49, where FP32 edges give 4 * 2^-26
+    load("thin_triangle", req, rec_words, desc_words);
+    closed_form = -12.0 - (log2(6.5 + 3.0 * pow2(-23)) - 26.0) / 2.0;
+    expect_lod("thin_triangle", req, rec_words, desc_words, default_regs(), closed_form);
+    check(model.predict(req, rec_words, desc_words, 0, 0, default_regs()).lod == -14'sd90,
+          "thin_triangle: lod is not -90/256");
+
+    for (int k = 8; k <= 24; k += 8) begin
+      h = pow2(-k);
+      case_name = $sformatf("sliver_axis_aspect_2e%0d", k);
+      load(case_name, req, rec_words, desc_words);
+      closed_form = base_w - log2(h) / 2.0 + base_wh;
+      expect_lod(case_name, req, rec_words, desc_words, default_regs(), closed_form);
+      case_name = $sformatf("sliver_diagonal_aspect_2e%0d", k);
+      load(case_name, req, rec_words, desc_words);
+      closed_form = base_w + 0.5 + base_uv - log2(2.0 * h * h) / 4.0 + base_wh;
+      expect_lod(case_name, req, rec_words, desc_words, default_regs(), closed_form);
+    end
+
+    graze = log2(1.0 + 1023.99945068359375 ** 2) / 2.0;
+    check(graze < 10.0, "grazing_at_clamp is past the clamp");
+    load("grazing_at_clamp", req, rec_words, desc_words);
+    expect_lod("grazing_at_clamp", req, rec_words, desc_words, default_regs(),
+               base_w + graze + base_wh);
+    check(log2(1.0 + 1023.99951171875 ** 2) / 2.0 > 10.0, "grazing_past_clamp is not past");
+    foreach (clamped[i]) begin
+      load(clamped[i], req, rec_words, desc_words);
+      expect_lod(clamped[i], req, rec_words, desc_words, default_regs(), base_w + 10.0 + base_wh);
+    end
+
+    // Generic triangle: c = (-1, 0.4375, 2.8125) and c.d = -3.046875
+    geometry = -(log2(3.046875) - log2(9.1015625) / 2.0 - log2(1.078125) / 2.0) + base_uv -
+        log2(9.1015625) / 4.0 + base_wh;
+    load("generic", req, rec_words, desc_words);
+    expect_lod("generic", req, rec_words, desc_words, default_regs(), base_w + geometry);
+    foreach (focus[i]) begin
+      load(focus[i], req, rec_words, desc_words);
+      expect_lod(focus[i], req, rec_words, desc_words, default_regs(), -2.0 + geometry);
+    end
+  endtask
+
+  // Status and special values of every directed case
+  task automatic test_cases();
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_hit_rsp_t rsp;
+    krl_lod_regs_t regs;
+    string case_name;
+    krl_status_e status;
+    bit names[string];
+    regs = default_regs();
+    for (int index = 0; index < krl_cases::count(); index++) begin
+      krl_cases::fill(index, case_name, req, rec_words, desc_words);
+      status = krl_cases::intended_status(index);
+      check(!names.exists(case_name), $sformatf("case name %s repeated", case_name));
+      names[case_name] = 1;
+      rsp = model.predict(req, rec_words, desc_words, 1'b0, 1'b0, regs);
+      check(rsp.status == status, $sformatf(
+            "%s: status 0x%h, built for 0x%h", case_name, rsp.status, status));
+      check(rsp.warp == req.warp && rsp.lane == req.lane, $sformatf("%s: warp or lane", case_name));
+      check(rsp.lod_minor == rsp.lod && rsp.axis_u == 0 && rsp.axis_v == 0, $sformatf(
+            "%s: lod_minor or axis", case_name));
+      check(model.compare(rsp, rsp) == "", $sformatf("%s: compare with itself", case_name));
+      if (status_is_error(status)) begin
+        check(rsp.lod == regs.lod_max && rsp.w_out == 0 && rsp.gamma_out == 0, $sformatf(
+              "%s: error outputs", case_name));
+      end else if (req.secondary) begin
+        check(rsp.gamma_out == (req.gamma[30:23] == 0 ? {req.gamma[31], 31'h0} : req.gamma),
+              $sformatf("%s: gamma_out 0x%h", case_name, rsp.gamma_out));
+      end else begin
+        check(rsp.w_out == 0 && rsp.gamma_out == 0, $sformatf("%s: primary cone", case_name));
+      end
+      if (status == KrlStWorldDegen)
+        check(rsp.lod == regs.lod_max, $sformatf("%s: lod 0x%h", case_name, rsp.lod));
+      if (status == KrlStUvDegen)
+        check(rsp.lod == regs.lod_min, $sformatf("%s: lod 0x%h", case_name, rsp.lod));
+
+      // Fetch and descriptor errors rank below the screening errors only
+      rsp = model.predict(req, rec_words, desc_words, 1'b1, 1'b1, regs);
+      check(
+          rsp.status == (status inside {KrlStErrNan, KrlStErrInf, KrlStErrZeroDir} ?
+                status : KrlStErrFetch),
+          $sformatf("%s: fetch error status", case_name));
+      rsp = model.predict(req, rec_words, desc_words, 1'b0, 1'b1, regs);
+      check(
+          rsp.status == (status inside {KrlStErrNan, KrlStErrInf, KrlStErrZeroDir} ?
+                status : KrlStErrDesc),
+          $sformatf("%s: descriptor error status", case_name));
+    end
+  endtask
+
+  function automatic krl_hit_rsp_t case_response(string wanted, krl_lod_regs_t regs);
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    load(wanted, req, rec_words, desc_words);
+    return model.predict(req, rec_words, desc_words, 0, 0, regs);
+  endfunction
+
+  task automatic test_special_values();
+    krl_hit_rsp_t  rsp;
+    krl_lod_regs_t regs;
+    regs = default_regs();
+
+    rsp  = case_response("cone_at_focus", regs);
+    check(rsp.lod == regs.lod_min && rsp.w_out == 32'h0 && !model.last_lod_valid,
+          "cone_at_focus: lod or w_out");
+    rsp = case_response("cone_at_focus_negative_zero", regs);
+    check(rsp.lod == regs.lod_min && rsp.w_out == 32'h8000_0000 && rsp.gamma_out == 32'h8000_0000,
+          "cone_at_focus_negative_zero: lod or cone");
+    rsp = case_response("w_hit_denormal", regs);
+    check(rsp.lod == regs.lod_min && rsp.w_out == 32'h0, "w_hit_denormal: lod or w_out");
+    rsp = case_response("cone_past_focus", regs);
+    check(rsp.w_out == 32'hbe80_0000, $sformatf("cone_past_focus: w_out 0x%h", rsp.w_out));
+    check(case_response("cone_before_focus", regs).lod == rsp.lod,
+          "past focus differs from before");
+    rsp = case_response("lod_saturate_high", regs);
+    check(rsp.lod == 14'sh1fff && model.last_lod_exact > 45.9, "lod_saturate_high");
+    rsp = case_response("lod_saturate_low", regs);
+    check(rsp.lod == 14'sh2000 && model.last_lod_exact < -49.9, "lod_saturate_low");
+    rsp = case_response("world_area_below_fp32", regs);
+    check(rsp.status == KrlStOk && rsp.lod == 14'sh1fff, "world_area_below_fp32");
+
+    // LOD_MIN above LOD_MAX
+    regs.lod_min = 14'sh0500;
+    regs.lod_max = 14'sh0200;
+    check(case_response("generic", regs).lod == 14'sh0200, "crossed clamps, ok");
+    check(case_response("uv_collinear", regs).lod == 14'sh0200, "crossed clamps, uv degenerate");
+    check(case_response("world_collinear", regs).lod == 14'sh0200,
+          "crossed clamps, world degenerate");
+    check(case_response("cone_at_focus", regs).lod == 14'sh0200, "crossed clamps, focus");
+    check(case_response("nan_w", regs).lod == 14'sh0200, "crossed clamps, error");
+
+    // Ordinary clamps and bias
+    regs = default_regs();
+    regs.lod_min = 14'sh0100;
+    check(case_response("cone_at_focus", regs).lod == 14'sh0100, "lod_min, focus");
+    check(case_response("uv_repeated", regs).lod == 14'sh0100, "lod_min, uv degenerate");
+    regs.lod_max = 14'sh0180;
+    check(case_response("lod_saturate_high", regs).lod == 14'sh0180, "lod_max, saturated");
+    check(case_response("lod_saturate_low", regs).lod == 14'sh0100, "lod_min, saturated");
+
+    // A looser n.d clamp moves the grazing hit
+    regs = default_regs();
+    regs.nd_clamp = 14'sh3e00;
+    void'(case_response("grazing_at_clamp", regs));
+    check(model.last_lod_exact - (log2(15.0
+          ) - 10.0 + 2.0 + 8.5) < 1.0e-9 && model.last_lod_exact - (log2(15.0
+          ) - 10.0 + 2.0 + 8.5) > -1.0e-9, "nd_clamp -2, grazing");
+  endtask
+
+  // Outgoing width rounding
+  task automatic w_out_case(logic [31:0] w, logic [31:0] gamma, logic [31:0] t,
+                            logic [31:0] expected, string label);
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_hit_rsp_t rsp;
+    string case_name;
+    krl_cases::fill(0, case_name, req, rec_words, desc_words);
+    req.w = w;
+    req.gamma = gamma;
+    req.t = t;
+    rsp = model.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.w_out == expected, $sformatf(
+          "w_out %s: 0x%h, expected 0x%h", label, rsp.w_out, expected));
+  endtask
+
+  task automatic test_w_out();
+    w_out_case(32'h3f80_0000, 32'h3380_0000, 32'h3f80_0000, 32'h3f80_0000, "tie to even, down");
+    w_out_case(32'h3f80_0001, 32'h3380_0000, 32'h3f80_0000, 32'h3f80_0002, "tie to even, up");
+    w_out_case(32'h3f80_0000, 32'h3380_0000, 32'h3fc0_0000, 32'h3f80_0001, "above the tie");
+    // The float64 sum lands on an FP32 tie, but the exact sum is below it.
+    w_out_case(32'h3f80_0001, krl_cases::f32(1.0 - pow2(-15)), krl_cases::f32(
+               pow2(-24) * (1.0 + pow2(-15))), 32'h3f80_0001, "below a float64 tie");
+    w_out_case(krl_cases::f32(1.5 * pow2(-126)), 32'hbf80_0000, krl_cases::f32(pow2(-126)),
+               32'h0000_0000, "denormal result");
+    w_out_case(krl_cases::f32(-1.5 * pow2(-126)), 32'h3f80_0000, krl_cases::f32(pow2(-126)),
+               32'h8000_0000, "negative denormal result");
+    w_out_case(krl_cases::f32(1.5 * pow2(127)), krl_cases::f32(pow2(127)), 32'h3f80_0000,
+               32'h7f80_0000, "overflow");
+    w_out_case(32'h0000_0003, krl_cases::f32(0.75), krl_cases::f32(-2.0), 32'hbfc0_0000,
+               "flushed w");
+    w_out_case(krl_cases::f32(-2.0), 32'h3f80_0000, krl_cases::f32(1.0 - pow2(-23)), 32'hbf80_0001,
+               "cancellation");
+    w_out_case(krl_cases::f32(-2.0), 32'h3f80_0000, krl_cases::f32(1.0 - pow2(-24)), 32'hbf80_0000,
+               "tie after cancellation");
+  endtask
+
+  // compare() tolerances
+  task automatic test_compare();
+    krl_hit_rsp_t expected, seen;
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    string case_name;
+    krl_cases::fill(0, case_name, req, rec_words, desc_words);
+    expected = model.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(expected.status == KrlStOk && expected.w_out != 0, "generic case for compare");
+
+    seen = expected;
+    seen.lod = expected.lod + 16;
+    seen.lod_minor = seen.lod;
+    check(model.compare(expected, seen) == "", "lod +1/16 rejected");
+    seen.lod = expected.lod - 17;
+    seen.lod_minor = seen.lod;
+    check(model.compare(expected, seen) != "", "lod -17/256 accepted");
+    seen = expected;
+    seen.lod_minor = expected.lod + 1;
+    check(model.compare(expected, seen) != "", "lod_minor apart from lod accepted");
+    seen = expected;
+    seen.w_out = expected.w_out + 1;
+    check(model.compare(expected, seen) == "", "w_out +1 ulp rejected");
+    seen.w_out = expected.w_out - 2;
+    check(model.compare(expected, seen) != "", "w_out -2 ulp accepted");
+    seen = expected;
+    seen.gamma_out[0] ^= 1'b1;
+    check(model.compare(expected, seen) != "", "gamma_out off by one accepted");
+    seen = expected;
+    seen.status = KrlStUvDegen;
+    check(model.compare(expected, seen) != "", "status mismatch accepted");
+    seen = expected;
+    seen.lane++;
+    check(model.compare(expected, seen) != "", "lane mismatch accepted");
+    seen = expected;
+    seen.axis_v = 16'h1;
+    check(model.compare(expected, seen) != "", "axis mismatch accepted");
+
+    expected.status = KrlStUvDegen;
+    seen = expected;
+    seen.lod = expected.lod + 1;
+    seen.lod_minor = seen.lod;
+    check(model.compare(expected, seen) != "", "inexact lod accepted on a degenerate hit");
+
+    expected.w_out = 32'h0;
+    seen = expected;
+    seen.w_out = 32'h8000_0000;
+    check(model.compare(expected, seen) != "", "-0 accepted for +0");
+    seen.w_out = 32'h0000_0001;
+    check(model.compare(expected, seen) != "", "denormal accepted for +0");
+    expected.w_out = 32'h0080_0000;
+    seen.w_out = 32'h0;
+    check(model.compare(expected, seen) == "", "flushed smallest normal rejected");
+  endtask
+
+  // Pass and fail rules of the accuracy statistics
+  task automatic test_accuracy();
+    krl_accuracy  accuracy;
+    krl_hit_req_t req;
+    krl_hit_rsp_t expected, seen;
+    req = '0;
+    expected = '0;
+    expected.status = KrlStOk;
+    expected.lod = 14'sh0100;
+    seen = expected;
+
+    accuracy = new();
+    check(!accuracy.report(), "empty statistics pass");
+
+    accuracy = new();
+    for (int i = 0; i < 9999; i++) accuracy.record(req, expected, seen, 1.0 + 1.0 / 128.0);
+    seen.lod = 14'sh0108;
+    accuracy.record(req, expected, seen, 1.0);
+    seen.lod = 14'sh0100;
+    expected.status = KrlStErrNan;
+    accuracy.record(req, expected, seen, 0.0);
+    check(accuracy.checked == 10000 && accuracy.fine == 9999 && accuracy.skipped == 1,
+          "accuracy counts");
+    check(accuracy.report(), "one miss in 10000 within 1/16 fails");
+
+    expected.status = KrlStOk;
+    seen.lod = 14'sh0111;
+    accuracy.record(req, expected, seen, 1.0);
+    check(!accuracy.report(), "a miss beyond 1/16 passes");
+
+    accuracy = new();
+    seen.lod = 14'sh1fff;
+    accuracy.record(req, expected, seen, 40.0);
+    seen.lod = 14'sh2000;
+    accuracy.record(req, expected, seen, $bitstoreal(64'hfff0_0000_0000_0000));
+    check(accuracy.fine == 2, "saturated targets");
+  endtask
+
+  initial begin
+    model = new();
+    test_right_triangles();
+    test_closed_form_cases();
+    test_cases();
+    test_special_values();
+    test_w_out();
+    test_compare();
+    test_accuracy();
+    $display("krl_ref_model_tb: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
