@@ -1,0 +1,29 @@
+# Krump-LOD build and check targets
+
+BUILD   ?= build
+export TMPDIR := /tmp
+
+.PHONY: ci lint elab test unit tb mutants clean
+
+ci: lint elab test
+
+lint:
+	scripts/lint.sh $(BUILD)/lint
+
+elab:
+	scripts/elab.sh $(BUILD)/elab
+
+test:
+	scripts/test.sh $(BUILD)/test
+
+unit:
+	dv/run_units.sh $(BUILD)/unit
+
+tb:
+	dv/run_tests.sh $(BUILD)/tb
+
+mutants:
+	python3 scripts/run_mutants.py $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,143 @@
+==============
+Design review
+==============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a fault they showed with a
+concrete case, the fix now in the design, and the test or run that covers it.
+Rows 15 to 17 come from a second reading of the plan. Where the covering test
+is not in the suite yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The descriptor lookup compares in one stage and acts in the next. Two
+       back-to-back misses to one texture both allocate, a lookup can match an
+       entry the previous lookup evicts, and a fill landing between compare
+       and act leaves a merged hit unwoken.
+     - high
+     - Lookups at most every second clock. The acting stage decides and counts
+       fills, fill errors, invalidates, base writes and the previous
+       allocation since the compare. Wakeup follows the acting stage.
+     - Descriptor cache unit test (directed races). Top-level directed races
+       are not in the suite yet.
+   * - 2
+     - A fill error made a pinned entry invalid, so it was reallocated while
+       hits still held pins, and a later hit read another texture's descriptor
+       with good status.
+     - high
+     - A fill error marks the entry stale and in error, never reallocated
+       while pinned. A per-tag pin bit makes every pinned hit unpin exactly
+       once. Allocation asserts a zero pin count.
+     - Descriptor cache unit test and its pin assertions. Top-level test
+       ``errors``.
+   * - 3
+     - A tag made ready by a descriptor error retired and was reused while its
+       attribute read was still outstanding, so old beats landed in the new
+       hit's record.
+     - high
+     - A tag is ready only after its position phase, its RLAST and its lookup.
+       Errors set status only.
+     - Top-level tests ``errors`` and ``axi_stress``. Intake assertions on the
+       ready rule.
+   * - 4
+     - The curvature estimate ignored which side the ray hits, so a concave
+       mirror spread the reflected cone instead of focusing it.
+     - high
+     - κ is negated when the ray meets the side the normals point away from.
+     - Not built yet (curvature term). The mirror scene runs with the cone
+       passed through unchanged.
+   * - 5
+     - With all outputs computed after the read, the full build missed the
+       latency target by about 3 cycles.
+     - high
+     - Two phases. The position phase runs while the read is outstanding.
+     - Latency measurement in the top-level tests.
+   * - 6
+     - Thin triangle p0 = (−3·2^-26, 0, 0), p1 = (1, 1, 0),
+       p2 = (0.5, 0.5 + 2^-23, 0) with FP32 edges gives λ off by 0.35.
+     - high
+     - Exact edge differences as high and low pairs, and cross products from
+       the exact partial products with one rounding.
+     - Directed case in ``errors`` and ``accuracy``. Geometry unit test.
+   * - 7
+     - Records alone fill the 256-bit port at one hit every two clocks, so
+       descriptor fills on the same port cap the rate.
+     - high
+     - Descriptors have their own read port.
+     - Throughput measurement is not in the suite yet.
+   * - 8
+     - By Little's law 128 tags carry 0.5 hits per clock only if a hit lives
+       256 clocks or less on average, and back-to-back lanes of one warp leave
+       little margin.
+     - high
+     - Position phase during the read, RLAST-to-dispatch bypass, warp heads
+       dispatched first.
+     - Throughput measurement is not in the suite yet. ``warp_burst`` checks
+       correctness of that pattern.
+   * - 9
+     - Dispatch by tag number let a warp head wait behind younger tags that
+       cannot retire before it.
+     - medium
+     - Warp heads first, round-robin, then any ready tag.
+     - Intake assertions. ``warp_burst`` and ``random``.
+   * - 10
+     - A descriptor base write left old descriptors cached.
+     - medium
+     - A base write marks every entry stale. Invalidate also has an
+       all-entries form.
+     - Descriptor cache unit test. Top-level base change under traffic is not
+       in the suite yet.
+   * - 11
+     - λ_minor built from the clamped λ gave 8 where 10 was right, and left
+       the s5.8 range near λ_min.
+     - medium
+     - λ_minor from the unclamped sum, limited to 16:1, then clamped.
+     - Not built yet (anisotropic footprint).
+   * - 12
+     - "λ never decreases as |w| grows" conflicts with the formula past the
+       focus.
+     - medium
+     - The invariant is stated on |w_hit| in the interface specification.
+     - Top-level test ``monotonic``.
+   * - 13
+     - An append to a warp whose only tag retires in the same cycle could be
+       lost.
+     - low
+     - The new tag becomes the head.
+     - Reorder buffer unit test (directed case).
+   * - 14
+     - Without the gate the query port had no behaviour, and the group table
+       could not serve APB reads.
+     - low
+     - Query ready stays low without the gate, and the table is write-only.
+     - Query port tied off in the current build. Gate not built yet.
+   * - 15
+     - A flat mirror far from the origin gets a false curvature when q_k is
+       formed from positions in FP32 (p0 = (1000, 0, 0) gives |κ| ≈ 0.12).
+     - medium
+     - q_k will be formed from the exact edges (q1 = 2·e1 − e2,
+       q2 = 2·e2 − e1) and the numerator as (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2,
+       so equal normals give exactly zero.
+     - Not built yet (curvature term). The case is in the test plan.
+   * - 16
+     - A hit dispatched on an arbitrary cycle after RLAST can meet an earlier
+       hit in a time-shared operator that cannot stall.
+     - high
+     - Hits are accepted and dispatched only on even cycles of one shared
+       phase bit, so every shared operator sees a fixed pattern.
+     - Top-level and intake assertions on the even-cycle rule. ``axi_stress``
+       returns RLAST on random cycles.
+   * - 17
+     - A lookup allocating in the cycle a base write completes forms its fill
+       address from the old base, and the entry stays valid afterwards.
+     - medium
+     - Such an entry is marked stale with every other entry.
+     - Descriptor cache unit test (base write in the allocation cycle).

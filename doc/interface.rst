@@ -1,0 +1,360 @@
+=====================
+Krump-LOD interface
+=====================
+
+Krump-LOD sits beside a shader cluster's traversal unit and computes, for every
+ray-triangle hit, the texture mip level λ and the outgoing ray cone. The
+traversal unit sends each hit with its cone, its direction and the three vertex
+positions. We fetch the triangle's attribute record and the texture's
+descriptor from memory, compute λ, and return the result to the texture unit
+in per-warp order. This page is the contract seen at the ports and registers.
+It is written to be verified from, so every value the testbench checks is given
+here.
+
+Clock and reset
+===============
+
+There is one clock, ``clk_i`` (400 MHz), and one active-low reset, ``rst_ni``.
+The reset is asserted asynchronously and must be released synchronously to
+``clk_i``. The APB port runs on the same clock and reset, so the block has a
+single reset domain.
+
+While ``rst_ni`` is low no port accepts a transfer: ``hit_req_ready_o``,
+``query_ready_o`` and ``pready_o`` are low, and both ``arvalid`` outputs are
+low. Reset drops every hit in flight. Tags, outstanding reads, descriptor cache
+contents, queued responses and register values are discarded, and the
+registers return to their reset values. The traversal unit, the texture unit
+and the AXI interconnect must be reset together with the block, because AXI
+reads that are outstanding at reset are never completed on our side. A hit or
+APB access presented in the first cycle after reset is either accepted or held
+off by its ready, and never lost. No state needs an initialization sequence,
+so the hit port can accept in the first even cycle after reset.
+
+Ports
+=====
+
+.. csv-table::
+   :header: "Port", "Direction", "Width", "Description"
+   :widths: 22, 8, 12, 58
+
+   "``clk_i``", "in", "1", "Clock"
+   "``rst_ni``", "in", "1", "Asynchronous reset, active low"
+   "``hit_req_valid_i``", "in", "1", "Hit request valid"
+   "``hit_req_ready_o``", "out", "1", "Hit request ready (high on even cycles only, see below)"
+   "``hit_req_i``", "in", "``hit_req_t``", "Hit request"
+   "``hit_rsp_valid_o``", "out", "1", "Hit response valid"
+   "``hit_rsp_ready_i``", "in", "1", "Texture unit ready"
+   "``hit_rsp_o``", "out", "``hit_rsp_t``", "Hit response"
+   "``query_valid_i``", "in", "1", "LOD query valid"
+   "``query_ready_o``", "out", "1", "LOD query ready"
+   "``query_req_i``", "in", "``query_req_t``", "LOD query"
+   "``query_rsp_valid_o``", "out", "1", "LOD answer valid (no backpressure)"
+   "``query_rsp_o``", "out", "``query_rsp_t``", "LOD answer"
+   "``attr_ar*``, ``attr_r*``", "", "", "AXI4 read master for attribute records (AR and R channels)"
+   "``desc_ar*``, ``desc_r*``", "", "", "AXI4 read master for texture descriptors (AR and R channels)"
+   "``psel_i`` .. ``pslverr_o``", "", "", "APB4 register slave, 32-bit data, 12-bit address"
+
+The request and response structs are type parameters of ``krl_top``
+(``hit_req_t``, ``hit_rsp_t``, ``query_req_t``, ``query_rsp_t``). Their default
+types are defined in ``krl_pkg`` and a replacement type must have the same
+field names. All sizes come from the configuration struct ``krl_cfg_t``
+(parameter ``Cfg``).
+
+.. csv-table:: Configuration (``krl_cfg_t``)
+   :header: "Field", "Default", "Meaning"
+   :widths: 22, 10, 68
+
+   "``num_tags``", "128", "Hits in flight"
+   "``num_warps``", "32", "Warps (per-warp ordering domains)"
+   "``num_attr_ids``", "16", "AXI IDs on the attribute port"
+   "``num_desc_entries``", "64", "Descriptor cache entries (also the descriptor port's ID count)"
+   "``num_groups``", "64", "LOD groups"
+   "``num_levels``", "16", "Levels per LOD group"
+   "``en_aniso``", "0", "Anisotropic footprint output"
+   "``en_curvature``", "0", "Curvature spread term in the outgoing cone"
+   "``en_gate``", "0", "Geometry-LOD gate"
+
+The three feature switches are not built yet, and the default leaves them
+out. The current feature set is listed in the known-issues list of the README.
+
+Number formats
+==============
+
+.. csv-table::
+   :header: "Name", "Format", "Bits", "Use"
+   :widths: 16, 30, 8, 46
+
+   "FP32", "IEEE 754 binary32", "32", "Every geometric input and the outgoing cone"
+   "λ", "signed 5.8 fixed point, two's complement", "14", "``lod``, ``lod_minor``, bias, clamps, n·d clamp"
+   "log", "signed 8.20 fixed point", "29", "Internal log2 values"
+
+An s5.8 value v stands for v/256, so 0x0100 is 1.0, 0x3f00 is -1.0 and the
+range is -32.0 (0x2000) to 31.99609375 (0x1fff).
+
+Hit request
+===========
+
+A request is transferred when ``hit_req_valid_i`` and ``hit_req_ready_o`` are
+both high. The traversal unit must hold a request stable until it is accepted.
+``hit_req_ready_o`` is high only on even cycles (counted from the first cycle
+after reset), so at most one hit is accepted every two clocks. Ready is also
+low while no tag is free or while the descriptor cache cannot take a lookup.
+
+.. csv-table:: ``krl_hit_req_t``
+   :header: "Field", "Bits", "Meaning"
+   :widths: 14, 8, 78
+
+   "``warp``", "5", "Warp, the ordering domain of the response"
+   "``lane``", "5", "Lane, returned unchanged"
+   "``secondary``", "1", "The ray spawns a secondary ray, so the outgoing cone is returned"
+   "``tex_id``", "16", "Texture whose descriptor is looked up"
+   "``rec_addr``", "48", "Byte address of the 64-byte attribute record (bits 5:0 are ignored)"
+   "``w``", "32", "Cone width at the ray origin, FP32, signed"
+   "``gamma``", "32", "Cone spread angle γ, FP32, signed"
+   "``t``", "32", "Hit distance, FP32"
+   "``dir[2:0]``", "96", "Ray direction d (x, y, z), FP32, need not be normalized"
+   "``pos[2:0][2:0]``", "288", "Vertex positions p0, p1, p2 (``pos[k][0]`` is the x of vertex k), FP32"
+
+Hit response
+============
+
+A response is transferred when ``hit_rsp_valid_o`` and ``hit_rsp_ready_i`` are
+both high. The block holds the response stable while ready is low and can
+return one response per clock.
+
+.. csv-table:: ``krl_hit_rsp_t``
+   :header: "Field", "Bits", "Meaning"
+   :widths: 14, 8, 78
+
+   "``warp``", "5", "Request's warp"
+   "``lane``", "5", "Request's lane"
+   "``status``", "4", "Status code (table below)"
+   "``lod``", "14", "λ, s5.8"
+   "``lod_minor``", "14", "λ of the minor axis, s5.8 (equals ``lod`` until the anisotropic footprint is built)"
+   "``axis_u``, ``axis_v``", "16 each", "Major-axis direction in texture space (zero until the anisotropic footprint is built)"
+   "``w_out``", "32", "Outgoing cone width, FP32"
+   "``gamma_out``", "32", "Outgoing cone spread angle, FP32"
+
+.. csv-table:: Status codes, in priority order
+   :header: "Code", "Name", "Cause"
+   :widths: 8, 20, 72
+
+   "0x8", "``KrlStErrNan``", "A NaN in any FP32 field of the request"
+   "0x9", "``KrlStErrInf``", "An infinity in any FP32 field of the request"
+   "0xA", "``KrlStErrZeroDir``", "Direction is zero in all three components after flushing"
+   "0xB", "``KrlStErrFetch``", "SLVERR or DECERR on either beat of the attribute read"
+   "0xC", "``KrlStErrDesc``", "SLVERR or DECERR on the descriptor fill that served this hit"
+   "0xD", "``KrlStErrRecord``", "A NaN or infinity among the six UV values of the record"
+   "0x1", "``KrlStWorldDegen``", "The world-space cross product c is zero"
+   "0x2", "``KrlStUvDegen``", "The texture-space cross product A_uv is zero"
+   "0x0", "``KrlStOk``", "None of the above"
+
+When several causes apply, the first one in the table is reported. Codes with
+bit 3 set are errors.
+
+Memory formats
+==============
+
+Attribute records are 64 bytes, 64-byte aligned, little-endian, and read as one
+INCR burst of two 32-byte beats. Word j sits at byte 4j, so beat 0 carries
+words 0 to 7 in ``RDATA[32j+31:32j]`` and beat 1 carries words 8 to 15.
+
+.. csv-table:: Attribute record
+   :header: "Word", "Content"
+   :widths: 12, 88
+
+   "0, 1", "u0, v0 (FP32)"
+   "2, 3", "u1, v1 (FP32)"
+   "4, 5", "u2, v2 (FP32)"
+   "6, 7, 8", "Octahedral vertex normals n0, n1, n2: bits 15:0 x and bits 31:16 y, snorm16"
+   "9 to 15", "Reserved, ignored"
+
+Texture descriptors are 32 bytes at ``DESC_BASE + tex_id × 32`` and read as a
+single beat. Word 0 holds ``width − 1`` in bits 15:0 and ``height − 1`` in bits
+31:16, so a texture can be 1 to 65536 texels wide and high. Words 1 to 7 are
+ignored.
+
+Hit results
+===========
+
+Screening
+---------
+
+Every FP32 field of the request and the six UV values of the record are
+screened first. A denormal (exponent zero, mantissa non-zero) is flushed to a
+zero of the same sign, and everything below works on the flushed values. A hit
+whose request carries a NaN, an infinity or a zero direction sends neither an
+attribute read nor a descriptor lookup. It still takes its place in its warp's
+order and returns exactly once with its error status.
+
+λ
+-
+
+Let L be log2, with L(0) = −∞. From the request and the record we form
+
+* the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding),
+* e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so |c| is twice the world area,
+* cc = c·c, cd = c·d and dd = d·d, so |n·d| = |cd| / sqrt(cc·dd),
+* du1 = u1 − u0, dv1 = v1 − v0, du2 = u2 − u0, dv2 = v2 − v0 and
+  A_uv = du1·dv2 − du2·dv1, twice the texel area in normalized coordinates,
+* W and H from the descriptor.
+
+The n·d term is clamped from below by the ``ND_CLAMP`` register (held as a log)::
+
+   nd = max(L|cd| − L(cc)/2 − L(dd)/2, nd_clamp)
+   x  = L|w_hit| − nd + L|A_uv|/2 − L(cc)/4 + L(W·H)/2 + lod_bias
+
+and the returned value is ``lod = clamp(round(x))``. Here round(x) is
+floor(256·x + 1/2)/256 after x is saturated to the s5.8 range, and
+clamp(v) = min(max(v, lod_min), lod_max), so ``LOD_MAX`` wins if software sets
+``LOD_MIN`` above it. This is the usual ray-cone formula
+λ = L|w_hit| − L|n·d| + ½L(texel area / world area) + ½L(W·H) + bias with both
+areas doubled, so the factor of two cancels.
+
+.. csv-table:: λ in special cases
+   :header: "Case", "``lod``"
+   :widths: 50, 50
+
+   "Error status", "``LOD_MAX``"
+   "``KrlStWorldDegen`` (world area zero)", "``LOD_MAX``"
+   "``KrlStUvDegen`` (UV area zero)", "min(``LOD_MIN``, ``LOD_MAX``)"
+   "w_hit = 0 (the cone at its focus)", "min(``LOD_MIN``, ``LOD_MAX``)"
+   "cd = 0 (ray in the triangle's plane)", "formula with nd = nd_clamp"
+   "|n·d| below the clamp (grazing)", "formula with nd = nd_clamp"
+
+A cone that has passed through its focus after a concave reflection has
+w_hit < 0. λ uses |w_hit|, so the footprint grows again past the focus.
+
+Outgoing cone
+-------------
+
+For a hit whose request has ``secondary`` set and whose status is not an
+error, ``w_out`` = w_hit (FP32, signed) and ``gamma_out`` = γ. The curvature
+spread term is not built yet. For every other hit both fields are +0.0.
+
+``lod_minor`` equals ``lod`` and ``axis_u`` and ``axis_v`` are zero until the
+anisotropic footprint is built. On an error status ``lod_minor`` is
+``LOD_MAX`` as well.
+
+Accuracy and invariants
+-----------------------
+
+The reference is the formula above evaluated in float64 from the flushed FP32
+inputs. Inside the accuracy range (|w_hit| from 2^-20 to 2^10, |n·d| at least
+2^-10, world and UV areas from 2^-30 to 2^20, and λ not clamped) the returned
+``lod`` must be within 1/64 of clamp(x) on at least 99.99% of random hits and
+within 1/16 on every hit. ``w_out`` is within one FP32 ulp of the float64
+w + γ·t, and a result in the denormal range is flushed to zero. ``gamma_out``
+is bit-exact.
+
+λ never decreases as |w_hit| grows with the other inputs fixed. The customer's
+wording is "as |w| grows". The two agree for every cone that has not passed its
+focus (w and γ·t of the same sign), but past the focus the formula itself makes
+λ fall as |w| grows, because |w_hit| shrinks towards zero. For example with
+γ·t = −0.5, raising w from 0.25 to 0.5 moves w_hit from −0.25 to 0 and λ to
+``LOD_MIN``. We therefore state and test the invariant on |w_hit|.
+
+Ordering and shared resources
+=============================
+
+.. csv-table::
+   :header: "Requests meeting on", "Outcome"
+   :widths: 28, 72
+
+   "One warp", "Responses leave in the order the hits were accepted."
+   "Different warps", "Order is free."
+   "One tag", "Not visible at the ports. A tag is reused only after its response has left the reorder buffer's output stage."
+   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them."
+   "One descriptor cache entry", "An entry is never refilled while any hit is waiting on it or will still read it."
+   "One attribute AXI ID", "ID = tag mod 16. Reads of one ID return in order, as AXI requires. Different IDs may return in any order, with beats interleaved."
+   "One register", "APB accesses are serial. A register write takes effect for every hit accepted after the write completes. Hits accepted earlier may see the old or the new value."
+   "Invalidate or base write against lookups", "Takes effect for every lookup of a hit accepted after the write completes. A hit accepted earlier may get the old or the new descriptor, but never another texture's descriptor."
+   "Base write against a fill being allocated", "An entry allocated in the cycle the base write completes has its fill address formed from the old base, so it is marked stale with every other entry. Its fill completes and serves only the hits that were already waiting on it."
+
+AXI read masters
+================
+
+Both masters drive the AR channel and accept the R channel only. ``RREADY`` is
+high whenever the block is out of reset, because every read has its storage
+reserved before it is issued. ``ARLOCK`` is 0, ``ARCACHE`` is 0b0010 (normal,
+non-cacheable), ``ARPROT`` is 0 and ``ARQOS`` is 0.
+
+.. csv-table::
+   :header: "", "Attribute port", "Descriptor port"
+   :widths: 20, 40, 40
+
+   "``ARID``", "tag mod 16 (4 bits)", "cache entry index (6 bits)"
+   "``ARADDR``", "record address, 64-byte aligned", "``DESC_BASE`` + tex_id × 32"
+   "``ARLEN``, ``ARSIZE``", "1, 5 (two 32-byte beats)", "0, 5 (one 32-byte beat)"
+   "``ARBURST``", "INCR", "INCR"
+   "Outstanding", "up to 128 (one per tag)", "up to 64 (one per entry)"
+   "Errors", "SLVERR or DECERR on either beat gives ``KrlStErrFetch``", "SLVERR or DECERR gives ``KrlStErrDesc`` to every hit waiting on the fill"
+
+``RLAST`` must be set on the second beat of an attribute burst and on the only
+beat of a descriptor read. ``EXOKAY`` is treated as ``OKAY``.
+
+Registers
+=========
+
+The APB4 slave has no wait states: ``pready_o`` is high whenever the block is
+out of reset. An access to an address not listed below, or with
+``paddr_i[1:0]`` not zero, completes with ``pslverr_o`` set and has no effect.
+Writes to read-write registers update only the bytes whose ``pstrb_i`` bit is
+set. Writes to read-only registers are ignored without error, and reads of
+write-only registers return zero without error. ``pprot_i`` is ignored. Bits
+not listed read as zero.
+
+.. csv-table::
+   :header: "Offset", "Name", "Access", "Bits", "Reset", "Description"
+   :widths: 8, 16, 8, 10, 12, 46
+
+   "0x000", "ID", "RO", "31:0", "0x4B524C01", "Block identifier"
+   "0x004", "FEATURES", "RO", "2:0", "from ``Cfg``", "Bit 0 ``en_aniso``, bit 1 ``en_curvature``, bit 2 ``en_gate``"
+   "0x010", "LOD_BIAS", "RW", "13:0", "0x0000", "λ bias, s5.8"
+   "0x014", "LOD_MIN", "RW", "13:0", "0x2000", "Lower λ clamp, s5.8 (−32.0)"
+   "0x018", "LOD_MAX", "RW", "13:0", "0x1FFF", "Upper λ clamp, s5.8 (31.99609375)"
+   "0x01C", "ND_CLAMP", "RW", "13:0", "0x3600", "log2 of the smallest |n·d|, s5.8 (−10.0)"
+   "0x020", "DESC_BASE_LO", "RW", "31:5", "0", "Descriptor table address bits 31:5"
+   "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
+   "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
+   "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every response (or answer) of kind k. Writing 1 clears it."
+   "0x040 + 4k", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and a clear wins over a count in the same cycle."
+
+.. csv-table:: Kinds counted by STATUS and COUNT_k
+   :header: "k", "Kind"
+   :widths: 8, 92
+
+   "0", "``KrlStErrNan``"
+   "1", "``KrlStErrInf``"
+   "2", "``KrlStErrZeroDir``"
+   "3", "``KrlStErrFetch``"
+   "4", "``KrlStErrDesc``"
+   "5", "``KrlStErrRecord``"
+   "6", "``KrlStWorldDegen``"
+   "7", "``KrlStUvDegen``"
+   "8", "Query error (reserved until the gate is built)"
+
+A write to ``DESC_BASE_LO`` or ``DESC_BASE_HI`` marks every cached descriptor
+stale, so software changes the 48-bit base with two writes and the cache
+refills from the final base. A write to ``INVALIDATE`` marks the named
+texture's entries (or every entry) stale. A stale entry matches no later
+lookup. It keeps serving the hits already waiting on it and is freed when the
+last of them has read it.
+
+The gate's registers (group error table window at 0x100 and 0x104, group
+budgets from 0x200 and level counts from 0x300) exist only in builds with the
+geometry-LOD gate. In the current build they decode as unmapped.
+
+LOD query
+=========
+
+The geometry-LOD gate is not built yet. ``query_ready_o`` stays low and
+``query_rsp_valid_o`` stays low, as in a build without the gate.
+
+Latency
+=======
+
+With the descriptor cached, the hit at the head of its warp and the texture
+unit ready, the response leaves at most 40 cycles after the hit's attribute
+read completes, counting from acceptance and subtracting the read latency
+(from the AR handshake to the RLAST handshake).
