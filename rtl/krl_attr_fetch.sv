@@ -213,17 +213,7 @@ module krl_attr_fetch
   // We register the R channel before the ID lookup to keep the input delay
   // off the record buffer write. Every read has its buffer row before it is
   // issued, so RREADY stays high once out of reset.
-  logic rready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rready_q <= 1'b0;
-    end else begin
-      rready_q <= 1'b1;
-    end
-  end
-
-  assign rready_o = rready_q;
+  assign rready_o = rst_ni;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

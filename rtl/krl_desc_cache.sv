@@ -159,7 +159,6 @@ module krl_desc_cache
   logic [NumEntries-1:0] inv_match;
 
   // Fills
-  logic rready_q;
   logic fill_valid_q;
   logic [DescIdW-1:0] fill_id_q;
   logic fill_err_q;
@@ -505,21 +504,19 @@ module krl_desc_cache
   // Fill return
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q     <= 1'b0;
       fill_valid_q <= 1'b0;
       fill_id_q    <= '0;
       fill_err_q   <= 1'b0;
       fill_desc_q  <= '0;
     end else begin
-      rready_q     <= 1'b1;
-      fill_valid_q <= rvalid_i && rready_q;
+      fill_valid_q <= rvalid_i && rready_o;
       fill_id_q    <= rid_i;
       fill_err_q   <= rresp_i == AxiRespSlverr || rresp_i == AxiRespDecerr;
       fill_desc_q  <= rdata_i[DescW-1:0];
     end
   end
 
-  assign rready_o = rready_q;
+  assign rready_o = rst_ni;
 
   // Assertions
 `ifndef SYNTHESIS
