@@ -130,8 +130,8 @@ return one response per clock.
    "``lane``", "5", "Request's lane"
    "``status``", "4", "Status code (table below)"
    "``lod``", "14", "λ, s5.8"
-   "``lod_minor``", "14", "λ of the minor axis, s5.8 (equals ``lod`` until the anisotropic footprint is built)"
-   "``axis_u``, ``axis_v``", "16 each", "Major-axis direction in texture space (zero until the anisotropic footprint is built)"
+   "``lod_minor``", "14", "λ of the minor axis, s5.8 (anisotropic footprint)"
+   "``axis_u``, ``axis_v``", "16 each", "Major-axis direction in texture space, s1.14 (anisotropic footprint)"
    "``w_out``", "32", "Outgoing cone width, FP32"
    "``gamma_out``", "32", "Outgoing cone spread angle, FP32"
 
@@ -145,8 +145,8 @@ return one response per clock.
    "0xB", "``KrlStErrFetch``", "SLVERR or DECERR on either beat of the attribute read"
    "0xC", "``KrlStErrDesc``", "SLVERR or DECERR on the descriptor fill that served this hit"
    "0xD", "``KrlStErrRecord``", "A NaN or infinity among the six UV values of the record"
-   "0x1", "``KrlStWorldDegen``", "The world-space cross product c is zero"
-   "0x2", "``KrlStUvDegen``", "The texture-space cross product A_uv is zero"
+   "0x1", "``KrlStWorldDegen``", "The world-space cross product c is zero, or c·c is below 2^-126"
+   "0x2", "``KrlStUvDegen``", "The texture-space cross product A_uv is zero, or |A_uv| is below 2^-126"
    "0x0", "``KrlStOk``", "None of the above"
 
 When several causes apply, the first one in the table is reported. Codes with
@@ -192,9 +192,12 @@ order and returns exactly once with its error status.
 
 Let L be log2, with L(0) = −∞. From the request and the record we form
 
-* the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding),
+* the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding,
+  with a result below 2^-126 flushed to a zero of the same sign),
 * e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so |c| is twice the world area,
-* cc = c·c, cd = c·d and dd = d·d, so |n·d| = |cd| / sqrt(cc·dd),
+* cc = c·c, cd = c·d and dd = d·d, so |n·d| = |cd| / sqrt(cc·dd). These are
+  FP32 values, so a world area whose cc falls below the FP32 normal range
+  (2^-126) counts as zero, which is far below the accuracy range,
 * du1 = u1 − u0, dv1 = v1 − v0, du2 = u2 − u0, dv2 = v2 − v0 and
   A_uv = du1·dv2 − du2·dv1, twice the texel area in normalized coordinates,
 * W and H from the descriptor.
@@ -229,12 +232,69 @@ Outgoing cone
 -------------
 
 For a hit whose request has ``secondary`` set and whose status is not an
-error, ``w_out`` = w_hit (FP32, signed) and ``gamma_out`` = γ. The curvature
-spread term is not built yet. For every other hit both fields are +0.0.
+error, ``w_out`` = w_hit (FP32, signed, and +0.0 when w + γ·t is exactly zero) and ``gamma_out`` = γ + 2·κ·w_hit,
+where κ is the curvature estimate below. In a build without the curvature term
+κ = 0, so ``gamma_out`` = γ. For every other hit both fields are +0.0. Widths
+are signed throughout, so a reflected cone that focuses has ``w_out`` of one
+sign and, after its focus, w_hit of the other.
 
-``lod_minor`` equals ``lod`` and ``axis_u`` and ``axis_v`` are zero until the
-anisotropic footprint is built. On an error status ``lod_minor`` is
-``LOD_MAX`` as well.
+The curvature estimate uses the vertex normals of the record. Each normal is
+stored in octahedral form as two snorm16 values x and y (bits 15:0 and 31:16).
+It is decoded as
+
+* f_x = max(x/32767, −1) and f_y = max(y/32767, −1),
+* n = (f_x, f_y, 1 − |f_x| − |f_y|),
+* if n_z < 0, n_x = (1 − |f_y|)·s(f_x) and n_y = (1 − |f_x|)·s(f_y), with
+  s(v) = +1 for v ≥ 0 and −1 otherwise,
+* n̂ = n / |n|.
+
+The decoded vector is never zero, so every normal is usable. With the exact
+edges e1 and e2,
+
+* q1 = 2·e1 − e2 and q2 = 2·e2 − e1,
+* N = (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2,
+* D = |e1|² + |e2|² + |e2 − e1|²,
+* κ0 = N / D, and κ0 = 0 when D = 0,
+* κ = −κ0 when (n̂0 + n̂1 + n̂2)·d > 0, otherwise κ = κ0.
+
+This is the sum over the three edges of Δn·Δp divided by the sum of |Δp|²,
+rewritten so that equal normals give exactly N = 0 wherever the triangle
+lies. For a triangle on a sphere of radius R with normals pointing out of the
+sphere, κ = 1/R when the ray hits the outside (a convex mirror, the cone
+spreads) and κ = −1/R when it hits the inside (a concave mirror, a parallel
+cone focuses at R/2).
+
+``gamma_out`` must be within 2^-16 × (|γ| + 2·|w_hit|·K) + 2^-126 of the
+float64 value, where K = (|n̂1 − n̂0|·|q1| + |n̂2 − n̂0|·|q2|) / D bounds the
+cancellation in N. Equal normals must give ``gamma_out`` = γ exactly.
+
+Anisotropic footprint
+---------------------
+
+In builds with the anisotropic footprint, the minor axis drops the
+elongation of the footprint by 1/|n·d|, limited to a ratio of 16:1::
+
+   lod_minor = clamp(round(x + max(nd, −4)))
+
+with x and nd as in the λ formula. The major-axis direction is the image in
+normalized texture coordinates (u, v) of the ray direction projected onto the
+triangle's plane, as a unit vector in s1.14 (``axis_u``, ``axis_v``, 0x4000 is
+1.0). With B1 = (d·e1)(e2·e2) − (d·e2)(e1·e2) and
+B2 = (d·e2)(e1·e1) − (d·e1)(e1·e2), the direction is
+
+   a = (du1·B1 + du2·B2, dv1·B1 + dv2·B2) / |…|.
+
+When the projected direction or its image is zero (the ray meets the triangle
+straight on, or the UV map is degenerate), the axis is (1.0, 0). For a
+texture that is not square, a sampler scales the direction by W and H. Each
+component must be within 2^-10 of the float64 value wherever |d projected| is
+at least 2^-10·|d|, and the vector must have unit length within 2^-10
+everywhere.
+
+On ``KrlStWorldDegen`` and ``KrlStUvDegen`` the footprint has no shape, so
+``lod_minor`` equals ``lod`` and the axis is (1.0, 0). In builds without the
+anisotropic footprint, ``lod_minor`` equals ``lod`` and the axis is zero. On
+an error status ``lod_minor`` is ``LOD_MAX`` and the axis is zero.
 
 Accuracy and invariants
 -----------------------
@@ -332,7 +392,7 @@ not listed read as zero.
    "5", "``KrlStErrRecord``"
    "6", "``KrlStWorldDegen``"
    "7", "``KrlStUvDegen``"
-   "8", "Query error (reserved until the gate is built)"
+   "8", "LOD query answered with a status other than OK"
 
 A write to ``DESC_BASE_LO`` or ``DESC_BASE_HI`` marks every cached descriptor
 stale, so software changes the 48-bit base with two writes and the cache
@@ -341,15 +401,90 @@ texture's entries (or every entry) stale. A stale entry matches no later
 lookup. It keeps serving the hits already waiting on it and is freed when the
 last of them has read it.
 
-The gate's registers (group error table window at 0x100 and 0x104, group
-budgets from 0x200 and level counts from 0x300) exist only in builds with the
-geometry-LOD gate. In the current build they decode as unmapped.
+The geometry-LOD gate's registers are listed with the gate below.
 
 LOD query
 =========
 
-The geometry-LOD gate is not built yet. ``query_ready_o`` stays low and
-``query_rsp_valid_o`` stays low, as in a build without the gate.
+At a BVH node tagged with an LOD group, the traversal unit asks which level of
+the group's clustered mesh to traverse. The answer depends only on the query
+and the group's registers, so it comes back at a fixed latency of
+``GateLatency`` cycles (``krl_pkg``), one query per clock, with no
+backpressure. ``query_ready_o`` is high whenever the block is out of reset.
+
+.. csv-table:: ``krl_query_req_t``
+   :header: "Field", "Bits", "Meaning"
+   :widths: 14, 8, 78
+
+   "``qid``", "8", "Query ID, returned unchanged"
+   "``group``", "6", "LOD group"
+   "``w``, ``gamma``", "32 each", "Ray cone, FP32"
+   "``t``", "32", "Entry distance of the node, FP32"
+
+.. csv-table:: ``krl_query_rsp_t``
+   :header: "Field", "Bits", "Meaning"
+   :widths: 14, 8, 78
+
+   "``qid``", "8", "Query ID"
+   "``level``", "4", "Chosen level, 0 is the finest"
+   "``status``", "2", "0 OK, 2 NaN input, 3 infinite input (1 is reserved)"
+
+Each group g has a budget b (``GROUP_BUDGET[g]``, FP32), a level count n
+(``GROUP_LEVELS[g]``, 0 to 16) and a table of level errors e_0 to e_15 (FP32),
+written through the table window. The gate forms the cone width at the node,
+width = |w + γ·t| with one FP32 rounding, and level L passes when
+
+   e_L × |b| < width (strictly), for L < n.
+
+The answer is the highest passing level, or level 0 when none passes. A tie
+fails, so ties go to the finer level. Because the set of passing levels only
+grows with the width, the level never decreases as the width grows, even for a
+table that is not sorted.
+
+The hardware multiplies the width by the reciprocal of |b| (good to about
+2^-20 relative) instead of multiplying each error by b. Its answer must equal
+the float64 evaluation of the rule above on every query whose decision margin
+exceeds 2^-14 relative, where the margin of level L is
+|e_L × |b| − width| / width, taken over every L < n.
+
+.. csv-table:: Query special cases
+   :header: "Case", "Answer"
+   :widths: 50, 50
+
+   "NaN in ``w``, ``gamma`` or ``t``", "level 0, status 2"
+   "Infinity in ``w``, ``gamma`` or ``t`` (and no NaN)", "level 0, status 3"
+   "Denormal input", "flushed to a zero of the same sign"
+   "width = 0", "level 0 (no level passes)"
+   "b = 0", "every level L < n with a finite e_L passes, so level n − 1, if width > 0"
+   "b infinite or NaN", "level 0 (no level passes)"
+   "e_L NaN or +infinity", "level L never passes"
+   "e_L negative", "level L passes whenever width > 0"
+   "n = 0", "level 0"
+   "n > 16", "taken as 16"
+
+A query counts as kind 8 in ``STATUS`` and ``COUNT_8`` when its status is not
+OK.
+
+Group registers and the table
+-----------------------------
+
+.. csv-table::
+   :header: "Offset", "Name", "Access", "Bits", "Reset", "Description"
+   :widths: 8, 18, 8, 10, 8, 48
+
+   "0x100", "GATE_ADDR", "RW", "11:8, 5:0", "0", "Table write pointer: bits 5:0 group, bits 11:8 level"
+   "0x104", "GATE_DATA", "WO", "31:0", "", "Writes e_level of the pointed group and then adds one to the level (wrapping from 15 to 0 within the group). Unstrobed bytes are taken as zero."
+   "0x200 + 4g", "GROUP_BUDGET[g]", "RW", "31:0", "0", "Budget b of group g, FP32"
+   "0x300 + 4g", "GROUP_LEVELS[g]", "RW", "4:0", "0", "Level count n of group g"
+
+The table is write-only, because its one read port serves the queries every
+clock. Its contents are not reset, so software must write every level below a
+group's count before using the group. A query accepted in the cycle after a
+table, budget or level-count write completes sees the new value. A query
+accepted earlier may see the old or the new value.
+
+In a build without the gate, ``query_ready_o`` and ``query_rsp_valid_o`` stay
+low and the registers above decode as unmapped.
 
 Latency
 =======

@@ -250,9 +250,10 @@ class krl_cases;
         status = KrlStWorldDegen;
       end
       14: begin
-        // Twice the area is 2^-128, below the FP32 normal range but not zero.
+        // Twice the area is 2^-128, below the FP32 normal range, so it reads as zero.
         case_name = "world_area_below_fp32";
         right_triangle(req, rec_words, pow2(-64), pow2(-64));
+        status = KrlStWorldDegen;
       end
       15: begin
         case_name = "uv_collinear";

@@ -222,6 +222,7 @@ class krl_ref_model;
     // Cone at the hit, also the outgoing width
     two_sum(w, gamma * t, w_hit, w_hit_error);
     w_hit_bits = round_to_fp32(w_hit, w_hit_error);
+    if (w_hit == 0.0 && w_hit_error == 0.0) w_hit_bits = 32'h0;
     if (req.secondary) begin
       rsp.w_out = w_hit_bits;
       rsp.gamma_out = flush(req.gamma);
@@ -230,10 +231,11 @@ class krl_ref_model;
     low_code = code_of(regs.lod_min) < code_of(regs.lod_max) ? code_of(regs.lod_min) :
         code_of(regs.lod_max);
 
-    if (cc == 0.0) begin
+    // Both areas are formed in FP32, so one below the normal range reads as zero.
+    if (cc < pow2(-126)) begin
       rsp.status = KrlStWorldDegen;
       rsp.lod = regs.lod_max;
-    end else if (area_uv == 0.0) begin
+    end else if (magnitude(area_uv) < pow2(-126)) begin
       rsp.status = KrlStUvDegen;
       rsp.lod = krl_lod_t'(low_code);
     end else if (w_hit_bits[30:0] == 0) begin

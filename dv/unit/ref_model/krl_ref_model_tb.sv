@@ -279,7 +279,7 @@ module krl_ref_model_tb;
     check(rsp.lod == regs.lod_min && rsp.w_out == 32'h0 && !model.last_lod_valid,
           "cone_at_focus: lod or w_out");
     rsp = case_response("cone_at_focus_negative_zero", regs);
-    check(rsp.lod == regs.lod_min && rsp.w_out == 32'h8000_0000 && rsp.gamma_out == 32'h8000_0000,
+    check(rsp.lod == regs.lod_min && rsp.w_out == 32'h0 && rsp.gamma_out == 32'h8000_0000,
           "cone_at_focus_negative_zero: lod or cone");
     rsp = case_response("w_hit_denormal", regs);
     check(rsp.lod == regs.lod_min && rsp.w_out == 32'h0, "w_hit_denormal: lod or w_out");
@@ -292,7 +292,7 @@ module krl_ref_model_tb;
     rsp = case_response("lod_saturate_low", regs);
     check(rsp.lod == 14'sh2000 && model.last_lod_exact < -49.9, "lod_saturate_low");
     rsp = case_response("world_area_below_fp32", regs);
-    check(rsp.status == KrlStOk && rsp.lod == 14'sh1fff, "world_area_below_fp32");
+    check(rsp.status == KrlStWorldDegen && rsp.lod == 14'sh1fff, "world_area_below_fp32");
 
     // LOD_MIN above LOD_MAX
     regs.lod_min = 14'sh0500;
