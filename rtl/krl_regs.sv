@@ -1,11 +1,16 @@
 // APB4 register block
 //
 // A zero-wait-state APB4 slave with the LOD bias and clamps, the descriptor base, the invalidate
-// command and the response counters. Reads are decoded combinationally in the access phase.
+// command and the response counters. Reads are decoded combinationally in the access phase. Builds
+// with the geometry-LOD gate add the group budgets, level counts and the error table window.
 module krl_regs
   import krl_pkg::*;
 #(
-    parameter krl_cfg_t Cfg = KrlCfgDefault
+    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    localparam int unsigned NumGroups = Cfg.num_groups,
+    localparam int unsigned GroupIdxW = $clog2(Cfg.num_groups),
+    localparam int unsigned LevelIdxW = $clog2(Cfg.num_levels),
+    localparam int unsigned LevelCountW = $clog2(Cfg.num_levels + 1)
 ) (
     input logic clk_i,
     // The reset also drives pready_o, and the assertions' disable iff samples it
@@ -36,9 +41,18 @@ module krl_regs
     output logic                       inv_all_o,
     output logic          [TexIdW-1:0] inv_tex_id_o,
 
-    // Responses to count
+    // Gate group registers and error table writes
+    output fp32_t [NumGroups-1:0]                  group_budget_o,
+    output logic  [NumGroups-1:0][LevelCountW-1:0] group_levels_o,
+    output logic                                   tbl_wr_valid_o,
+    output logic  [GroupIdxW-1:0]                  tbl_wr_group_o,
+    output logic  [LevelIdxW-1:0]                  tbl_wr_level_o,
+    output fp32_t                                  tbl_wr_data_o,
+
+    // Responses and answers to count
     input logic        event_valid_i,
-    input krl_status_e event_status_i
+    input krl_status_e event_status_i,
+    input logic        query_error_i
 );
 
   localparam int unsigned ByteW = 8;
@@ -60,6 +74,16 @@ module krl_regs
   localparam int unsigned KindErrRecord = 5;
   localparam int unsigned KindWorldDegen = 6;
   localparam int unsigned KindUvDegen = 7;
+  localparam int unsigned KindQueryError = 8;
+
+  // Gate registers
+  localparam logic [ApbAddrW-1:0] RegGateAddr = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegGateData = 12'h104;
+  localparam logic [ApbAddrW-1:0] RegGroupBudget = 12'h200;
+  localparam logic [ApbAddrW-1:0] RegGroupLevels = 12'h300;
+  localparam logic [ApbAddrW-1:0] GroupSpan = ApbAddrW'(NumGroups * ApbStrbW);
+  localparam int unsigned GateLevelLsb = 8;
+  localparam int unsigned GroupSelW = GroupW;
 
   typedef enum logic [3:0] {
     SelNone,
@@ -73,7 +97,11 @@ module krl_regs
     SelBaseHi,
     SelInvalidate,
     SelStatus,
-    SelCount
+    SelCount,
+    SelGateAddr,
+    SelGateData,
+    SelBudget,
+    SelLevels
   } reg_sel_e;
 
   logic                            access;
@@ -83,6 +111,7 @@ module krl_regs
   logic          [   ApbDataW-1:0] strb_mask;
   logic          [   ApbDataW-1:0] wdata_masked;
   logic          [   ApbDataW-1:0] rdata;
+  logic          [   ApbDataW-1:0] gate_rdata;
 
   krl_lod_regs_t                   lod_q;
   logic          [    BaseLoW-1:0] base_lo_q;
@@ -131,6 +160,16 @@ module krl_regs
         default: begin
           if (paddr_i >= RegCntBase && paddr_i < CntEnd) begin
             sel = SelCount;
+          end else if (Cfg.en_gate && paddr_i == RegGateAddr) begin
+            sel = SelGateAddr;
+          end else if (Cfg.en_gate && paddr_i == RegGateData) begin
+            sel = SelGateData;
+          end else if (Cfg.en_gate && paddr_i >= RegGroupBudget
+                       && paddr_i < RegGroupBudget + GroupSpan) begin
+            sel = SelBudget;
+          end else if (Cfg.en_gate && paddr_i >= RegGroupLevels
+                       && paddr_i < RegGroupLevels + GroupSpan) begin
+            sel = SelLevels;
           end
         end
       endcase
@@ -151,6 +190,9 @@ module krl_regs
       SelBaseHi:   rdata = ApbDataW'(base_hi_q);
       SelStatus:   rdata = ApbDataW'(status_q);
       SelCount:    rdata = count_q[cnt_idx];
+      SelGateAddr: rdata = gate_rdata;
+      SelBudget:   rdata = gate_rdata;
+      SelLevels:   rdata = gate_rdata;
       default:     rdata = '0;
     endcase
   end
@@ -208,6 +250,79 @@ module krl_regs
   assign inv_all_o = wdata_masked[InvAllBit];
   assign inv_tex_id_o = wdata_masked[TexIdW-1:0];
 
+  // Gate registers
+  if (Cfg.en_gate) begin : gen_gate
+    logic  [GroupSelW-1:0]                  group_idx;
+    logic  [GroupIdxW-1:0]                  reg_group;
+    logic  [ ApbDataW-1:0]                  addr_value;
+    logic  [GroupIdxW-1:0]                  ptr_group_q;
+    logic  [LevelIdxW-1:0]                  ptr_level_q;
+    fp32_t [NumGroups-1:0]                  budget_q;
+    logic  [NumGroups-1:0][LevelCountW-1:0] levels_q;
+
+    assign group_idx  = GroupSelW'(paddr_i >> WordAlignW);
+    assign reg_group  = GroupIdxW'(group_idx);
+    assign addr_value = (ApbDataW'(ptr_level_q) << GateLevelLsb) | ApbDataW'(ptr_group_q);
+
+    always_comb begin
+      unique case (sel)
+        SelGateAddr: gate_rdata = addr_value;
+        SelBudget:   gate_rdata = budget_q[reg_group];
+        SelLevels:   gate_rdata = ApbDataW'(levels_q[reg_group]);
+        default:     gate_rdata = '0;
+      endcase
+    end
+
+    // Table pointer, budgets and level counts
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ptr_group_q <= '0;
+        ptr_level_q <= '0;
+        budget_q    <= '0;
+        levels_q    <= '0;
+      end else if (wr) begin
+        unique case (sel)
+          SelGateAddr: begin
+            ptr_group_q <= GroupIdxW'(merge_bytes(addr_value, pwdata_i, strb_mask));
+            ptr_level_q <= LevelIdxW'(merge_bytes(addr_value, pwdata_i, strb_mask) >> GateLevelLsb);
+          end
+          SelGateData: begin
+            if (ptr_level_q == LevelIdxW'(Cfg.num_levels - 1)) begin
+              ptr_level_q <= '0;
+            end else begin
+              ptr_level_q <= ptr_level_q + 1'b1;
+            end
+          end
+          SelBudget: begin
+            budget_q[reg_group] <= merge_bytes(budget_q[reg_group], pwdata_i, strb_mask);
+          end
+          SelLevels: begin
+            levels_q[reg_group] <=
+                LevelCountW'(merge_bytes(ApbDataW'(levels_q[reg_group]), pwdata_i, strb_mask));
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    assign group_budget_o = budget_q;
+    assign group_levels_o = levels_q;
+
+    // Table write, in the access cycle so that the next query sees it
+    assign tbl_wr_valid_o = wr && sel == SelGateData;
+    assign tbl_wr_group_o = ptr_group_q;
+    assign tbl_wr_level_o = ptr_level_q;
+    assign tbl_wr_data_o  = wdata_masked;
+  end else begin : gen_no_gate
+    assign gate_rdata     = '0;
+    assign group_budget_o = '0;
+    assign group_levels_o = '0;
+    assign tbl_wr_valid_o = 1'b0;
+    assign tbl_wr_group_o = '0;
+    assign tbl_wr_level_o = '0;
+    assign tbl_wr_data_o  = '0;
+  end
+
   // Response kinds
   always_comb begin
     event_kind = '0;
@@ -224,6 +339,7 @@ module krl_regs
         default:         ;
       endcase
     end
+    event_kind[KindQueryError] = query_error_i;
   end
 
   // Status and counters
@@ -268,6 +384,15 @@ module krl_regs
   ) && $stable(
       desc_base_o
   ));
+  table_write_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_wr_valid_o |-> wr && !pslverr_o);
+  group_regs_on_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wr && (sel == SelBudget || sel == SelLevels)) |=> $stable(
+      group_budget_o
+  ) && $stable(
+      group_levels_o
+  ));
   setup_before_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     psel_i && !penable_i |=> psel_i && penable_i && $stable(
@@ -275,6 +400,11 @@ module krl_regs
   ) && $stable(
       pwrite_i
   ));
+  if (!Cfg.en_gate) begin : gen_no_gate_check
+    no_gate_idle_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !tbl_wr_valid_o && group_budget_o == '0 && group_levels_o == '0);
+  end
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 module tb_regs;
   import krl_pkg::*;
 
-  localparam krl_cfg_t Cfg = KrlCfgDefault;
+  localparam krl_cfg_t Cfg = KrlCfgMin;
   localparam int NumKinds = 9;
   localparam int unsigned IdValue = 32'h4b52_4c01;
 
@@ -16,24 +16,33 @@ module tb_regs;
     #1 rst_n = 1'b0;
   end
 
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic          [ApbAddrW-1:0] paddr;
-  logic          [ApbDataW-1:0] pwdata;
-  logic          [ApbStrbW-1:0] pstrb;
-  logic          [AxiProtW-1:0] pprot;
-  logic                         pready;
-  logic          [ApbDataW-1:0] prdata;
-  logic                         pslverr;
-  krl_lod_regs_t                lod_regs;
-  logic          [   AddrW-1:0] desc_base;
-  logic                         desc_base_write;
-  logic                         inv_valid;
-  logic                         inv_all;
-  logic          [  TexIdW-1:0] inv_tex_id;
-  logic                         event_valid;
-  krl_status_e                  event_status;
+  logic                                                                       psel;
+  logic                                                                       penable;
+  logic                                                                       pwrite;
+  logic          [              ApbAddrW-1:0]                                 paddr;
+  logic          [              ApbDataW-1:0]                                 pwdata;
+  logic          [              ApbStrbW-1:0]                                 pstrb;
+  logic          [              AxiProtW-1:0]                                 pprot;
+  logic                                                                       pready;
+  logic          [              ApbDataW-1:0]                                 prdata;
+  logic                                                                       pslverr;
+  krl_lod_regs_t                                                              lod_regs;
+  logic          [                 AddrW-1:0]                                 desc_base;
+  logic                                                                       desc_base_write;
+  logic                                                                       inv_valid;
+  logic                                                                       inv_all;
+  logic          [                TexIdW-1:0]                                 inv_tex_id;
+  logic                                                                       event_valid;
+  krl_status_e                                                                event_status;
+  // Gate outputs, tied off in this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp32_t         [        Cfg.num_groups-1:0]                                 group_budget;
+  logic          [        Cfg.num_groups-1:0][$clog2(Cfg.num_levels + 1)-1:0] group_levels;
+  logic                                                                       tbl_wr_valid;
+  logic          [$clog2(Cfg.num_groups)-1:0]                                 tbl_wr_group;
+  logic          [$clog2(Cfg.num_levels)-1:0]                                 tbl_wr_level;
+  fp32_t                                                                      tbl_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   krl_regs #(
       .Cfg(Cfg)
@@ -56,8 +65,15 @@ module tb_regs;
       .inv_valid_o      (inv_valid),
       .inv_all_o        (inv_all),
       .inv_tex_id_o     (inv_tex_id),
+      .group_budget_o   (group_budget),
+      .group_levels_o   (group_levels),
+      .tbl_wr_valid_o   (tbl_wr_valid),
+      .tbl_wr_group_o   (tbl_wr_group),
+      .tbl_wr_level_o   (tbl_wr_level),
+      .tbl_wr_data_o    (tbl_wr_data),
       .event_valid_i    (event_valid),
-      .event_status_i   (event_status)
+      .event_status_i   (event_status),
+      .query_error_i    (1'b0)
   );
 
   // Register model, checked against every output in every cycle

@@ -1,0 +1,426 @@
+// Geometry-LOD gate
+//
+// We form the cone width |w + gamma*t| with one rounding, scale it by the SFU reciprocal of the
+// group budget and compare the scaled width with every level error of the group at once. The
+// answer is the highest level whose error lies strictly below the scaled width, one query per
+// clock at a fixed latency of GateLatency cycles. Budget and level count are read as the query
+// enters, and the error table row is read from RAM just before the compare.
+module krl_lod_gate
+  import krl_pkg::*;
+#(
+    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    parameter type query_req_t = krl_query_req_t,
+    parameter type query_rsp_t = krl_query_rsp_t,
+    parameter type sfu_req_t = krl_sfu_req_t,
+    parameter type sfu_rsp_t = krl_sfu_rsp_t,
+    localparam int unsigned NumGroups = Cfg.num_groups,
+    localparam int unsigned GroupIdxW = $clog2(Cfg.num_groups),
+    localparam int unsigned LevelIdxW = $clog2(Cfg.num_levels),
+    localparam int unsigned LevelCountW = $clog2(Cfg.num_levels + 1)
+) (
+    input logic clk_i,
+    // Ready follows the reset itself, and the assertions' disable iff samples it
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Query and answer
+    input  logic       query_valid_i,
+    output logic       query_ready_o,
+    input  query_req_t query_req_i,
+    output logic       query_rsp_valid_o,
+    output query_rsp_t query_rsp_o,
+
+    // Reciprocal lane of the SFU
+    output sfu_req_t sfu_req_o,
+    // The lane's log2 result is not used by a reciprocal
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sfu_rsp_t sfu_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Group registers
+    input fp32_t [NumGroups-1:0]                  group_budget_i,
+    input logic  [NumGroups-1:0][LevelCountW-1:0] group_levels_i,
+
+    // Error table writes
+    input logic                  tbl_wr_valid_i,
+    input logic  [GroupIdxW-1:0] tbl_wr_group_i,
+    input logic  [LevelIdxW-1:0] tbl_wr_level_i,
+    input fp32_t                 tbl_wr_data_i
+);
+
+  localparam int unsigned NumLevels = Cfg.num_levels;
+
+  // FP32 fields
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned MantW = FracW + 1;
+  localparam int unsigned Bias = 127;
+  localparam fp32_t FpOne = 32'h3f80_0000;
+
+  // Pipeline schedule, in cycles after acceptance
+  localparam int unsigned SopLatency = 6;
+  localparam int unsigned StageScreen = 1;
+  localparam int unsigned StageSop = 2;
+  localparam int unsigned StageSfu = 3;
+  localparam int unsigned StageWidth = StageSop + SopLatency;
+  localparam int unsigned StageScale = StageWidth + 1;
+  localparam int unsigned StageCompare = StageScale + 1;
+  localparam int unsigned StagePick = StageCompare + 1;
+
+  // Scaled width product and compare keys
+  localparam int unsigned RcpSplitW = SfuMantW / 2;
+  localparam int unsigned PartLoW = MantW + RcpSplitW;
+  localparam int unsigned PartHiW = MantW + SfuMantW - RcpSplitW;
+  localparam int unsigned ProdW = MantW + SfuMantW;
+  localparam int unsigned ProdFracW = ProdW - 1;
+  localparam int unsigned StickyW = ProdFracW - FracW;
+  localparam int unsigned ExpSumW = SfuExpW + 2;
+  localparam int unsigned KeyExpW = SfuExpW;
+  localparam int unsigned KeyExpBias = 1 << (KeyExpW - 1);
+  localparam int unsigned KeyW = KeyExpW + FracW + 1;
+
+  typedef logic signed [ExpSumW-1:0] exp_sum_t;
+  typedef logic [KeyW-1:0] key_t;
+
+  typedef struct packed {
+    logic             sign;
+    logic [ExpW-1:0]  exponent;
+    logic [FracW-1:0] fraction;
+  } fp32_fields_t;
+
+  typedef struct packed {
+    logic [QueryIdW-1:0]    qid;
+    logic [GroupIdxW-1:0]   group;
+    logic [LevelCountW-1:0] levels;
+    krl_qstatus_e           status;
+  } ctrl_t;
+
+  // Flags of the scaled width that decide the special cases
+  typedef struct packed {
+    logic width_pos;
+    logic scaled_inf;
+    logic budget_zero;
+    logic budget_bad;
+  } scale_flags_t;
+
+  if (StageSfu + SfuLat != StageWidth) begin : gen_bad_sfu_schedule
+    $error("krl_lod_gate: the reciprocal must arrive with the width");
+  end
+
+  if (StagePick + 1 != GateLatency) begin : gen_bad_latency
+    $error("krl_lod_gate: the pipeline does not match GateLatency");
+  end
+
+  if (NumGroups != (1 << GroupIdxW) || GroupIdxW > GroupW) begin : gen_bad_groups
+    $error("krl_lod_gate: num_groups must be a power of two that the query group field can name");
+  end
+
+  if (NumLevels > (1 << LevelW)) begin : gen_bad_levels
+    $error("krl_lod_gate: num_levels exceeds what the answer level field can name");
+  end
+
+  logic accept;
+  logic [GateLatency:StageScreen] valid_q;
+  ctrl_t [GateLatency:StageSop] ctrl_q;
+
+  assign query_ready_o = rst_ni;
+  assign accept = query_valid_i && query_ready_o;
+
+  // Valid pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[GateLatency-1:StageScreen], accept};
+    end
+  end
+
+  // Query capture
+  query_req_t s1_query_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_query_q <= query_req_i;
+    end
+  end
+
+  // Screening and group registers
+  localparam int unsigned NumInputs = 3;
+
+  fp32_fields_t [NumInputs-1:0] raw_input;
+  fp32_t        [NumInputs-1:0] flushed_input;
+  logic         [NumInputs-1:0] input_nan;
+  logic         [NumInputs-1:0] input_inf;
+  logic         [GroupIdxW-1:0] s1_group;
+  ctrl_t                        s1_ctrl;
+
+  assign raw_input = {s1_query_q.t, s1_query_q.gamma, s1_query_q.w};
+  assign s1_group  = GroupIdxW'(s1_query_q.group);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumInputs; i++) begin
+      input_nan[i] = (&raw_input[i].exponent) && (|raw_input[i].fraction);
+      input_inf[i] = (&raw_input[i].exponent) && !(|raw_input[i].fraction);
+      if (raw_input[i].exponent == '0) begin
+        flushed_input[i] = {raw_input[i].sign, {(Fp32W - 1) {1'b0}}};
+      end else begin
+        flushed_input[i] = raw_input[i];
+      end
+    end
+  end
+
+  always_comb begin
+    s1_ctrl.qid    = s1_query_q.qid;
+    s1_ctrl.group  = s1_group;
+    s1_ctrl.levels = group_levels_i[s1_group];
+    if (|input_nan) begin
+      s1_ctrl.status = KrlQStErrNan;
+    end else if (|input_inf) begin
+      s1_ctrl.status = KrlQStErrInf;
+    end else begin
+      s1_ctrl.status = KrlQStOk;
+    end
+  end
+
+  // Control pipeline
+  always_ff @(posedge clk_i) begin
+    ctrl_q <= {ctrl_q[GateLatency-1:StageSop], s1_ctrl};
+  end
+
+  // Operands of the width and the budget
+  fp32_t s2_w_q;
+  fp32_t s2_gamma_q;
+  fp32_t s2_t_q;
+  fp32_t s2_budget_q;
+  fp32_t s3_budget_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StageScreen]) begin
+      s2_w_q      <= flushed_input[0];
+      s2_gamma_q  <= flushed_input[1];
+      s2_t_q      <= flushed_input[2];
+      s2_budget_q <= group_budget_i[s1_group];
+    end
+    if (valid_q[StageSop]) begin
+      s3_budget_q <= s2_budget_q;
+    end
+  end
+
+  // Width, rounded once
+  fp32_t width;
+
+  krl_fp_sop #(
+      .NumTerms(2),
+      .Latency (SopLatency)
+  ) u_width (
+      .clk_i(clk_i),
+      .a_i  ({s2_gamma_q, s2_w_q}),
+      .b_i  ({s2_t_q, FpOne}),
+      .neg_i('0),
+      .res_o(width)
+  );
+
+  // Reciprocal of the budget magnitude
+  always_comb begin
+    sfu_req_o         = '0;
+    sfu_req_o.valid   = valid_q[StageSfu];
+    sfu_req_o.op      = KrlSfuRcp;
+    sfu_req_o.operand = s3_budget_q;
+  end
+
+  // Partial products of the scaled width
+  // The width is a magnitude, so its sign is dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp32_fields_t width_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PartLoW-1:0] part_lo;
+  logic [PartHiW-1:0] part_hi;
+  logic [MantW-1:0] width_mant;
+  exp_sum_t exp_sum;
+  scale_flags_t flags;
+
+  assign width_fields = width;
+  assign width_mant = {1'b1, width_fields.fraction};
+  assign part_lo = width_mant * sfu_rsp_i.mant[RcpSplitW-1:0];
+  assign part_hi = width_mant * sfu_rsp_i.mant[SfuMantW-1:RcpSplitW];
+  assign exp_sum = exp_sum_t'(width_fields.exponent) - exp_sum_t'(Bias) + exp_sum_t'(sfu_rsp_i.exp);
+
+  always_comb begin
+    flags.width_pos   = width_fields.exponent != '0;
+    flags.scaled_inf  = (&width_fields.exponent) || sfu_rsp_i.is_zero;
+    flags.budget_zero = sfu_rsp_i.is_zero;
+    flags.budget_bad  = sfu_rsp_i.is_inf;
+  end
+
+  logic [PartLoW-1:0] s9_part_lo_q;
+  logic [PartHiW-1:0] s9_part_hi_q;
+  exp_sum_t s9_exp_sum_q;
+  scale_flags_t s9_flags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StageWidth]) begin
+      s9_part_lo_q <= part_lo;
+      s9_part_hi_q <= part_hi;
+      s9_exp_sum_q <= exp_sum;
+      s9_flags_q   <= flags;
+    end
+  end
+
+  // Scaled width as a compare key
+  // The key holds a biased exponent wide enough for any width over any budget, the fraction
+  // truncated to FP32 length and a sticky bit, so a strict compare with an FP32 key is exact.
+  logic [ProdW-1:0] product;
+  logic [ProdFracW-1:0] prod_frac;
+  exp_sum_t scaled_exp;
+  key_t scaled_key;
+
+  assign product = ProdW'(s9_part_lo_q) + (ProdW'(s9_part_hi_q) << RcpSplitW);
+
+  always_comb begin
+    if (product[ProdW-1]) begin
+      prod_frac  = product[ProdFracW-1:0];
+      scaled_exp = s9_exp_sum_q + exp_sum_t'(1);
+    end else begin
+      prod_frac  = {product[ProdFracW-2:0], 1'b0};
+      scaled_exp = s9_exp_sum_q;
+    end
+    scaled_key = {
+      KeyExpW'(scaled_exp + exp_sum_t'(KeyExpBias)),
+      prod_frac[ProdFracW-1-:FracW],
+      |prod_frac[StickyW-1:0]
+    };
+  end
+
+  key_t s10_key_q;
+  scale_flags_t s10_flags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StageScale]) begin
+      s10_key_q   <= scaled_key;
+      s10_flags_q <= s9_flags_q;
+    end
+  end
+
+  // Error table
+  fp32_t [NumLevels-1:0] table_row;
+
+  krl_ram_1r1w_mask #(
+      .Depth(NumGroups),
+      .Width(NumLevels * Fp32W),
+      .MaskW(NumLevels)
+  ) u_table (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (tbl_wr_valid_i),
+      .wr_addr_i(tbl_wr_group_i),
+      .wr_data_i({NumLevels{tbl_wr_data_i}}),
+      .wr_mask_i(NumLevels'(1) << tbl_wr_level_i),
+      .rd_en_i  (valid_q[StageScale]),
+      .rd_addr_i(ctrl_q[StageScale].group),
+      .rd_data_o(table_row)
+  );
+
+  // Level compares
+  // A negative error passes on any positive width, except minus infinity against a zero budget,
+  // whose product is NaN. Errors are flushed like the inputs, so a denormal counts as zero.
+  fp32_fields_t [NumLevels-1:0] error;
+  logic [NumLevels-1:0] level_pass;
+  logic query_ok;
+
+  assign error = table_row;
+  assign query_ok = ctrl_q[StageCompare].status == KrlQStOk && s10_flags_q.width_pos
+      && !s10_flags_q.budget_bad;
+
+  always_comb begin
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      logic error_nan;
+      logic error_inf;
+      logic error_zero;
+      logic above;
+      key_t error_key;
+      error_nan = (&error[level].exponent) && (|error[level].fraction);
+      error_inf = (&error[level].exponent) && !(|error[level].fraction);
+      error_zero = error[level].exponent == '0;
+      error_key = {
+        KeyExpW'(error[level].exponent) + KeyExpW'(KeyExpBias - Bias), error[level].fraction, 1'b0
+      };
+      above = s10_key_q > error_key;
+      level_pass[level] = query_ok && LevelCountW'(level) < ctrl_q[StageCompare].levels
+          && !error_nan;
+      if (error[level].sign) begin
+        level_pass[level] &= !(error_inf && s10_flags_q.budget_zero);
+      end else begin
+        level_pass[level] &= !error_inf && (error_zero || s10_flags_q.scaled_inf || above);
+      end
+    end
+  end
+
+  logic [NumLevels-1:0] s11_pass_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StageCompare]) begin
+      s11_pass_q <= level_pass;
+    end
+  end
+
+  // Highest passing level
+  logic [LevelW-1:0] pick;
+
+  always_comb begin
+    pick = '0;
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      if (s11_pass_q[level]) begin
+        pick = LevelW'(level);
+      end
+    end
+  end
+
+  logic [LevelW-1:0] level_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StagePick]) begin
+      level_q <= pick;
+    end
+  end
+
+  // Answer
+  always_comb begin
+    query_rsp_o        = '0;
+    query_rsp_o.qid    = ctrl_q[GateLatency].qid;
+    query_rsp_o.level  = level_q;
+    query_rsp_o.status = ctrl_q[GateLatency].status;
+  end
+
+  assign query_rsp_valid_o = valid_q[GateLatency];
+
+  // Assertions
+`ifndef SYNTHESIS
+  ready_out_of_reset_a :
+  assert property (@(posedge clk_i) query_ready_o == rst_ni);
+  fixed_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept ##1 rst_ni [* GateLatency] |-> query_rsp_valid_o);
+  // The twelve-deep history costs little in simulation
+  /* verilator lint_off TICKCOUNT */
+  answer_from_query_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) query_rsp_valid_o |-> $past(
+      accept, GateLatency
+  ));
+  /* verilator lint_on TICKCOUNT */
+  rcp_with_width_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[StageWidth] |-> sfu_rsp_i.valid);
+  error_answer_level_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    query_rsp_valid_o && query_rsp_o.status != KrlQStOk |-> query_rsp_o.level == '0);
+  level_below_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    query_rsp_valid_o && query_rsp_o.level != '0
+    |-> LevelCountW'(query_rsp_o.level) < ctrl_q[GateLatency].levels);
+  table_write_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_wr_valid_i |-> !$isunknown(
+      {tbl_wr_group_i, tbl_wr_level_i}
+  ));
+`endif
+
+endmodule
