@@ -3,6 +3,8 @@
 // The derivation functions take the whole configuration struct and read one field each
 lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_pkg.sv" -match "*function variable*'cfg'*"
 
-// The query port is tied off until the geometry-LOD gate is built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_top.sv" -match "*'query_valid_i'*"
+// A build without the geometry-LOD gate leaves the query request unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_top.sv" -match "*'query_req_i'*"
+
+// Named configurations are selected by the KRL_CFG define, so each build leaves the others unused
+lint_off -rule UNUSEDPARAM -file "*rtl/krl_pkg.sv" -match "*'KrlCfg*"

@@ -2,6 +2,7 @@ rtl/krl_pkg.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/krl_ram_1r1w.sv
+rtl/krl_ram_1r1w_mask.sv
 rtl/krl_fifo.sv
 rtl/krl_lowest_set.sv
 rtl/krl_rr_pick.sv
@@ -19,6 +20,7 @@ rtl/krl_geom_attr.sv
 rtl/krl_sfu_table.sv
 rtl/krl_sfu_lane.sv
 rtl/krl_sfu.sv
+rtl/krl_lod_gate.sv
 rtl/krl_cone_update.sv
 rtl/krl_warp_lists.sv
 rtl/krl_rob.sv

@@ -5,10 +5,15 @@
 // results are in, and retire in per-warp order from the reorder buffer.
 // Everything that time-shares an operator starts on an even cycle of phase_q,
 // so two hits never meet in a shared stage.
+`ifndef KRL_CFG
+`define KRL_CFG KrlCfgDefault
+`endif
+
 module krl_top
   import krl_pkg::*;
 #(
-    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    // A build is chosen with the KRL_CFG define, for example krl_cfg_features(1, 1, 1)
+    parameter krl_cfg_t Cfg = `KRL_CFG,
     parameter type hit_req_t = krl_hit_req_t,
     parameter type hit_rsp_t = krl_hit_rsp_t,
     parameter type query_req_t = krl_query_req_t,
@@ -92,6 +97,7 @@ module krl_top
   localparam int unsigned PosLanes = sfu_pos_lanes(Cfg);
   localparam int unsigned AttrLanes = sfu_attr_lanes(Cfg);
   localparam int unsigned NumLanes = sfu_num_lanes(Cfg);
+  localparam int unsigned GateLane = PosLanes + AttrLanes;
 
   // Two-clock phase
   logic phase_q;
@@ -105,66 +111,78 @@ module krl_top
   end
 
   // Intake to attribute fetch
-  logic                           attr_req_valid;
-  logic            [    TagW-1:0] attr_req_tag;
-  logic            [   AddrW-1:0] attr_req_addr;
-  logic                           attr_done_valid;
-  logic            [    TagW-1:0] attr_done_tag;
-  logic                           attr_done_err;
+  logic                                                                         attr_req_valid;
+  logic            [                  TagW-1:0]                                 attr_req_tag;
+  logic            [                 AddrW-1:0]                                 attr_req_addr;
+  logic                                                                         attr_done_valid;
+  logic            [                  TagW-1:0]                                 attr_done_tag;
+  logic                                                                         attr_done_err;
 
   // Intake to descriptor cache
-  logic                           lookup_valid;
-  logic                           lookup_ready;
-  logic            [    TagW-1:0] lookup_tag;
-  logic            [  TexIdW-1:0] lookup_tex_id;
-  logic            [ NumTags-1:0] desc_resolved;
-  logic            [ NumTags-1:0] desc_error;
+  logic                                                                         lookup_valid;
+  logic                                                                         lookup_ready;
+  logic            [                  TagW-1:0]                                 lookup_tag;
+  logic            [                TexIdW-1:0]                                 lookup_tex_id;
+  logic            [               NumTags-1:0]                                 desc_resolved;
+  logic            [               NumTags-1:0]                                 desc_error;
 
   // Position phase
-  logic                           pos_valid;
-  logic            [    TagW-1:0] pos_tag;
-  krl_pos_in_t                    pos_in;
-  logic                           pos_done_valid;
-  logic            [    TagW-1:0] pos_done_tag;
-  krl_cone_entry_t                pos_done;
+  logic                                                                         pos_valid;
+  logic            [                  TagW-1:0]                                 pos_tag;
+  krl_pos_in_t                                                                  pos_in;
+  logic                                                                         pos_done_valid;
+  logic            [                  TagW-1:0]                                 pos_done_tag;
+  krl_cone_entry_t                                                              pos_done;
 
   // Warp lists
-  logic                           append_valid;
-  logic            [    TagW-1:0] append_tag;
-  logic            [   WarpW-1:0] append_warp;
-  logic            [   LaneW-1:0] append_lane;
-  logic            [ NumTags-1:0] warp_head;
-  logic                           free_valid;
-  logic            [    TagW-1:0] free_tag;
+  logic                                                                         append_valid;
+  logic            [                  TagW-1:0]                                 append_tag;
+  logic            [                 WarpW-1:0]                                 append_warp;
+  logic            [                 LaneW-1:0]                                 append_lane;
+  logic            [               NumTags-1:0]                                 warp_head;
+  logic                                                                         free_valid;
+  logic            [                  TagW-1:0]                                 free_tag;
 
   // Dispatch
-  logic                           disp_valid;
-  logic            [    TagW-1:0] disp_tag;
-  logic                           disp_info_valid;
-  krl_disp_info_t                 disp_info;
-  krl_cone_entry_t                disp_cone;
-  krl_record_t                    disp_record;
-  krl_desc_t                      disp_desc;
-  krl_attr_in_t                   attr_in;
+  logic                                                                         disp_valid;
+  logic            [                  TagW-1:0]                                 disp_tag;
+  logic                                                                         disp_info_valid;
+  krl_disp_info_t                                                               disp_info;
+  krl_cone_entry_t                                                              disp_cone;
+  krl_record_t                                                                  disp_record;
+  krl_desc_t                                                                    disp_desc;
+  krl_attr_in_t                                                                 attr_in;
 
   // Attribute phase and cone update
-  logic                           attr_out_valid;
-  krl_attr_out_t                  attr_out;
-  logic                           res_valid;
-  logic            [    TagW-1:0] res_tag;
-  krl_result_t                    res;
+  logic                                                                         attr_out_valid;
+  krl_attr_out_t                                                                attr_out;
+  logic                                                                         res_valid;
+  logic            [                  TagW-1:0]                                 res_tag;
+  krl_result_t                                                                  res;
 
   // Registers
-  krl_lod_regs_t                  lod_regs;
-  logic            [   AddrW-1:0] desc_base;
-  logic                           desc_base_write;
-  logic                           inv_valid;
-  logic                           inv_all;
-  logic            [  TexIdW-1:0] inv_tex_id;
+  krl_lod_regs_t                                                                lod_regs;
+  logic            [                 AddrW-1:0]                                 desc_base;
+  logic                                                                         desc_base_write;
+  logic                                                                         inv_valid;
+  logic                                                                         inv_all;
+  logic            [                TexIdW-1:0]                                 inv_tex_id;
+
+  // Gate group registers
+  // A build without the gate ties them to zero and leaves them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp32_t           [        Cfg.num_groups-1:0]                                 group_budget;
+  logic            [        Cfg.num_groups-1:0][$clog2(Cfg.num_levels + 1)-1:0] group_levels;
+  logic                                                                         tbl_wr_valid;
+  logic            [$clog2(Cfg.num_groups)-1:0]                                 tbl_wr_group;
+  logic            [$clog2(Cfg.num_levels)-1:0]                                 tbl_wr_level;
+  fp32_t                                                                        tbl_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                         query_error;
 
   // SFU lanes
-  krl_sfu_req_t    [NumLanes-1:0] sfu_req;
-  krl_sfu_rsp_t    [NumLanes-1:0] sfu_rsp;
+  krl_sfu_req_t    [              NumLanes-1:0]                                 sfu_req;
+  krl_sfu_rsp_t    [              NumLanes-1:0]                                 sfu_rsp;
 
   krl_intake #(
       .Cfg      (Cfg),
@@ -382,14 +400,48 @@ module krl_top
       .inv_valid_o      (inv_valid),
       .inv_all_o        (inv_all),
       .inv_tex_id_o     (inv_tex_id),
+      .group_budget_o   (group_budget),
+      .group_levels_o   (group_levels),
+      .tbl_wr_valid_o   (tbl_wr_valid),
+      .tbl_wr_group_o   (tbl_wr_group),
+      .tbl_wr_level_o   (tbl_wr_level),
+      .tbl_wr_data_o    (tbl_wr_data),
       .event_valid_i    (res_valid),
-      .event_status_i   (res.status)
+      .event_status_i   (res.status),
+      .query_error_i    (query_error)
   );
 
-  // Query port until the gate is built
-  assign query_ready_o     = 1'b0;
-  assign query_rsp_valid_o = 1'b0;
-  assign query_rsp_o       = '0;
+  // Geometry-LOD gate on the last SFU lane
+  if (Cfg.en_gate) begin : gen_gate
+    krl_lod_gate #(
+        .Cfg        (Cfg),
+        .query_req_t(query_req_t),
+        .query_rsp_t(query_rsp_t)
+    ) u_lod_gate (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .query_valid_i    (query_valid_i),
+        .query_ready_o    (query_ready_o),
+        .query_req_i      (query_req_i),
+        .query_rsp_valid_o(query_rsp_valid_o),
+        .query_rsp_o      (query_rsp_o),
+        .sfu_req_o        (sfu_req[GateLane]),
+        .sfu_rsp_i        (sfu_rsp[GateLane]),
+        .group_budget_i   (group_budget),
+        .group_levels_i   (group_levels),
+        .tbl_wr_valid_i   (tbl_wr_valid),
+        .tbl_wr_group_i   (tbl_wr_group),
+        .tbl_wr_level_i   (tbl_wr_level),
+        .tbl_wr_data_i    (tbl_wr_data)
+    );
+
+    assign query_error = query_rsp_valid_o && query_rsp_o.status != KrlQStOk;
+  end else begin : gen_no_gate
+    assign query_ready_o     = 1'b0;
+    assign query_rsp_valid_o = 1'b0;
+    assign query_rsp_o       = '0;
+    assign query_error       = 1'b0;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -405,6 +457,13 @@ module krl_top
   ));
   hit_req_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_req_ready_o |-> !phase_q);
+  // The twelve-deep history costs little in simulation
+  /* verilator lint_off TICKCOUNT */
+  query_answer_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) query_rsp_valid_o |-> $past(
+      query_valid_i && query_ready_o, GateLatency
+  ));
+  /* verilator lint_on TICKCOUNT */
   no_ready_in_reset_a :
   assert property (@(posedge clk_i)
     !rst_ni |-> !hit_req_ready_o && !query_ready_o && !attr_arvalid_o && !desc_arvalid_o);
