@@ -1,0 +1,589 @@
+// Tests of krl_tb, picked by +test
+
+longint unsigned deadline = 0;
+
+// Reset and traffic helpers
+task automatic assert_reset();
+  #(HalfPeriod * 0.3);
+  rst_n = 1'b0;
+  send_queue.delete();
+  scoreboard.flush();
+  regs_reset();
+endtask
+
+task automatic release_reset(int unsigned cycles);
+  repeat (cycles) @(posedge clk);
+  #0.1;
+  rst_n = 1'b1;
+endtask
+
+task automatic start();
+  knobs.read_plusargs();
+  $display("krl_tb: %s", knobs.describe());
+  release_reset(10);
+endtask
+
+task automatic queue_hits(int unsigned count);
+  repeat (count) send_queue.push_back(scene.next_hit());
+endtask
+
+task automatic drain();
+  longint unsigned limit = cycle + 200000 + 2000 * send_queue.size();
+  while (send_queue.size() != 0 || presented != null || scoreboard.outstanding != 0) begin
+    @(posedge clk);
+    if (cycle > limit) begin
+      tb_error($sformatf(
+               "drain: %0d queued and %0d outstanding after %0d cycles",
+               send_queue.size(),
+               scoreboard.outstanding,
+               limit
+               ));
+      finish_test();
+    end
+  end
+  repeat (20) @(posedge clk);
+endtask
+
+task automatic wait_cycles(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+// Counters and sticky bits against the responses seen since they were cleared
+task automatic check_counters();
+  logic [31:0] status_expected = '0;
+  for (int k = 0; k < NumKinds; k++) begin
+    apb_expect(RegCntBase + ApbAddrW'(4 * k), scoreboard.kind_count[k], $sformatf("COUNT_%0d", k));
+    if (scoreboard.kind_count[k] != 0) status_expected[k] = 1'b1;
+  end
+  apb_expect(RegStatus, status_expected, "STATUS");
+endtask
+
+task automatic clear_counters();
+  apb_write(RegStatus, 32'h1ff);
+  for (int k = 0; k < NumKinds; k++) apb_write(RegCntBase + ApbAddrW'(4 * k), $urandom);
+  scoreboard.clear_kinds();
+endtask
+
+function automatic void report_memory();
+  $display("memory: attribute %0d reads (at most %0d outstanding), descriptor %0d reads",
+           attr_mem.reads, attr_mem.outstanding_max, desc_mem.reads);
+  $display("memory: %0d reads overtook older ones, %0d beats interleaved, %0d unwritten reads",
+           attr_mem.overtaken + desc_mem.overtaken, attr_mem.interleaved, memory.unwritten_reads);
+  $display("traversal: at most %0d hits outstanding, %.3f descriptor reads per hit",
+           outstanding_max,
+           scoreboard.accepted == 0 ? 0.0 : real'(desc_mem.reads) / real'(scoreboard.accepted));
+endfunction
+
+task automatic finish_test();
+  scoreboard.final_check();
+  report_memory();
+  if (knobs.test_name == "accuracy" && !scoreboard.accuracy.report())
+    tb_error("accuracy targets not met");
+  if (error_count == 0) $display("PASS %s", knobs.test_name);
+  else $display("FAIL %s (%0d errors)", knobs.test_name, error_count);
+  $finish;
+endtask
+
+// Directed case hit with its own record and descriptor
+function automatic krl_hit_item case_hit(int unsigned index);
+  string case_name;
+  krl_hit_req_t req;
+  logic [31:0] record[16];
+  logic [31:0] desc[8];
+  krl_cases::fill(index, case_name, req, record, desc);
+  return scene.directed(req, record, desc);
+endfunction
+
+// Tests
+task automatic test_smoke();
+  knobs.hits = 16;
+  knobs.num_active_warps = 1;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+endtask
+
+task automatic test_random();
+  knobs.hits = 3000;
+  knobs.rsp_stall = 0.3;
+  knobs.long_stall = 0.001;
+  knobs.long_stall_max = 400;
+  knobs.req_gap = 0.2;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+  check_counters();
+endtask
+
+task automatic test_scene(krl_knobs::scene_e scene_kind);
+  knobs.hits = 2000;
+  knobs.scene = scene_kind;
+  knobs.rsp_stall = 0.1;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+  check_counters();
+endtask
+
+task automatic test_warp_burst();
+  knobs.hits = 2048;
+  knobs.warp_burst = 1;
+  knobs.rsp_stall = 0.1;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+endtask
+
+task automatic test_errors();
+  krl_hit_item items[$];
+  knobs.hits = 1500;
+  knobs.fetch_err = 0.15;
+  knobs.desc_err = 0.08;
+  knobs.rsp_stall = 0.2;
+  start();
+
+  // Random hits with errors on either beat and on fills
+  queue_hits(knobs.hits / 2);
+
+  // Every directed case, twice, between random hits
+  for (int round = 0; round < 2; round++)
+    for (int unsigned index = 0; index < krl_cases::count(); index++) begin
+      send_queue.push_back(case_hit(index));
+      if (index % 4 == 0) send_queue.push_back(scene.next_hit());
+    end
+
+  // Merged waiters on a failing fill, with screened hits between them
+  for (int burst = 0; burst < 8; burst++) begin
+    logic [TexIdW-1:0] tex_id = scene.PoisonTexBase + TexIdW'(burst);
+    for (int i = 0; i < 12; i++) begin
+      krl_hit_item item = scene.random_triangle();
+      item.req.tex_id = tex_id;
+      scene.ensure_desc(tex_id);
+      send_queue.push_back(item);
+      if (i % 3 == 0) send_queue.push_back(case_hit(krl_cases::NumNamed + i));
+    end
+    repeat (4) send_queue.push_back(scene.next_hit());
+  end
+  queue_hits(knobs.hits / 2);
+  drain();
+  check_counters();
+  if (scoreboard.status_count[KrlStErrFetch] == 0 || scoreboard.status_count[KrlStErrDesc] == 0 ||
+      scoreboard.status_count[KrlStErrNan] == 0 || scoreboard.status_count[KrlStErrInf] == 0)
+    tb_error("errors: some error kinds never returned");
+endtask
+
+task automatic test_backpressure();
+  knobs.hits = 3000;
+  knobs.rsp_stall = 0.5;
+  knobs.long_stall = 0.004;
+  knobs.long_stall_max = 3000;
+  knobs.watchdog = 40000;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+  if (outstanding_max < Cfg.num_tags)
+    tb_error($sformatf(
+             "backpressure: at most %0d hits outstanding, tags never ran out", outstanding_max));
+endtask
+
+task automatic test_axi_stress();
+  knobs.hits = 2500;
+  knobs.mem_stall = 1;
+  knobs.r_gap = 0.4;
+  knobs.arready_low = 0.4;
+  knobs.lat_min = 1;
+  knobs.lat_max = 300;
+  knobs.fetch_err = 0.05;
+  knobs.desc_err = 0.03;
+  knobs.many_textures = 1;
+  knobs.rsp_stall = 0.2;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+  check_counters();
+endtask
+
+task automatic test_accuracy();
+  knobs.hits = 100000;
+  start();
+  for (int sent = 0; sent < knobs.hits; sent += 1000) begin
+    queue_hits(1000);
+    while (send_queue.size() > 200) @(posedge clk);
+  end
+  drain();
+endtask
+
+task automatic test_monotonic();
+  krl_hit_item items[$];
+  knobs.hits = 1800;
+  knobs.rsp_stall = 0.2;
+  start();
+  for (int group = 0; group < knobs.hits / 12; group++) begin
+    items.delete();
+    scene.monotonic_group(12, items);
+    items.shuffle();
+    foreach (items[i]) send_queue.push_back(items[i]);
+  end
+  drain();
+  scoreboard.check_monotonic();
+endtask
+
+// Registers
+task automatic test_registers();
+  logic [31:0] value, data;
+  bit error;
+  logic [ApbAddrW-1:0] unmapped[$] = '{
+      12'h008,
+      12'h00c,
+      12'h02c,
+      12'h034,
+      12'h038,
+      12'h03c,
+      12'h064,
+      12'h080,
+      12'h100,
+      12'h104,
+      12'h200,
+      12'h300,
+      12'hffc,
+      12'h011,
+      12'h012,
+      12'h013,
+      12'h041
+  };
+  knobs.hits = 300;
+  knobs.rsp_stall = 0.2;
+  start();
+
+  // Reset values
+  apb_expect(RegId, KrlIdValue, "ID");
+  apb_expect(RegFeatures, {29'h0, Cfg.en_gate, Cfg.en_curvature, Cfg.en_aniso}, "FEATURES");
+  apb_expect(RegLodBias, lod_word(LodBiasReset), "LOD_BIAS");
+  apb_expect(RegLodMin, lod_word(LodMinReset), "LOD_MIN");
+  apb_expect(RegLodMax, lod_word(LodMaxReset), "LOD_MAX");
+  apb_expect(RegNdClamp, lod_word(NdClampReset), "ND_CLAMP");
+  apb_expect(RegDescBaseLo, 0, "DESC_BASE_LO");
+  apb_expect(RegDescBaseHi, 0, "DESC_BASE_HI");
+  apb_expect(RegInvalidate, 0, "INVALIDATE");
+  apb_expect(RegStatus, 0, "STATUS");
+  for (int k = 0; k < NumKinds; k++) apb_expect(RegCntBase + ApbAddrW'(4 * k), 0, "COUNT");
+
+  // Read-only and write-only
+  apb_write(RegId, $urandom);
+  apb_write(RegFeatures, 32'hffff_ffff);
+  apb_expect(RegId, KrlIdValue, "ID after write");
+  apb_expect(RegFeatures, {29'h0, Cfg.en_gate, Cfg.en_curvature, Cfg.en_aniso},
+             "FEATURES after write");
+  apb_write(RegInvalidate, 32'h0000_0003);
+  apb_expect(RegInvalidate, 0, "INVALIDATE after write");
+
+  // Full writes and read back
+  for (int round = 0; round < 4; round++) begin
+    value = $urandom;
+    apb_write(RegLodBias, value);
+    apb_expect(RegLodBias, value & 32'h3fff, "LOD_BIAS");
+    value = $urandom;
+    apb_write(RegLodMin, value);
+    apb_expect(RegLodMin, value & 32'h3fff, "LOD_MIN");
+    value = $urandom;
+    apb_write(RegLodMax, value);
+    apb_expect(RegLodMax, value & 32'h3fff, "LOD_MAX");
+    value = $urandom;
+    apb_write(RegNdClamp, value);
+    apb_expect(RegNdClamp, value & 32'h3fff, "ND_CLAMP");
+    value = $urandom;
+    apb_write(RegDescBaseLo, value);
+    apb_expect(RegDescBaseLo, value & 32'hffff_ffe0, "DESC_BASE_LO");
+    value = $urandom;
+    apb_write(RegDescBaseHi, value);
+    apb_expect(RegDescBaseHi, value & 32'h0000_ffff, "DESC_BASE_HI");
+  end
+
+  // Byte strobes
+  apb_write(RegLodBias, 32'h0000_0000);
+  apb_write(RegLodBias, 32'hffff_ff12, 4'b0001);
+  apb_expect(RegLodBias, 32'h0000_0012, "LOD_BIAS low byte");
+  apb_write(RegLodBias, 32'hffff_2bff, 4'b0010);
+  apb_expect(RegLodBias, 32'h0000_2b12, "LOD_BIAS high byte");
+  apb_write(RegLodBias, 32'h1234_5678, 4'b1100);
+  apb_expect(RegLodBias, 32'h0000_2b12, "LOD_BIAS upper strobes");
+  apb_write(RegDescBaseLo, 32'hffff_ffff, 4'b0100);
+  apb_expect(RegDescBaseLo, (32'h00ff_0000 | (regs_value_lo() & 32'hff00_ffff)),
+             "DESC_BASE_LO strobe");
+
+  // Unmapped and misaligned
+  apb_write(RegLodMax, 32'h0000_0a00);
+  foreach (unmapped[i]) begin
+    apb_write(unmapped[i], 32'h0000_0100);
+    apb_read(unmapped[i], data, error);
+    if (!error) tb_error($sformatf("APB read %h: no PSLVERR", unmapped[i]));
+  end
+  apb_expect(RegLodBias, 32'h0000_2b12, "LOD_BIAS after misaligned writes");
+  apb_expect(RegLodMax, 32'h0000_0a00, "LOD_MAX after unmapped writes");
+
+  // Hits under new clamps, bias and n.d clamp
+  apb_write(RegDescBaseHi, 0);
+  apb_write(RegDescBaseLo, 32'h0004_0000);
+  for (int round = 0; round < 4; round++) begin
+    apb_write(RegLodBias, 32'(14'($urandom_range(2048)) - 14'd1024));
+    apb_write(RegLodMin, 32'(14'($urandom_range(2048)) - 14'd2048));
+    apb_write(RegLodMax, 32'(14'($urandom_range(4096))));
+    apb_write(RegNdClamp, 32'(14'($urandom_range(2048)) - 14'd2560));
+    if (round == 3) apb_write(RegLodMin, 32'h0000_0c00);
+    queue_hits(knobs.hits);
+    drain();
+  end
+
+  // Writes under traffic
+  knobs.fetch_err = 0.1;
+  knobs.desc_err  = 0.05;
+  queue_hits(4 * knobs.hits);
+  for (int i = 0; i < 12; i++) begin
+    wait_cycles($urandom_range(300, 50));
+    case (i % 4)
+      0: apb_write(RegLodBias, 32'(14'($urandom_range(2048)) - 14'd1024));
+      1: apb_write(RegLodMin, 32'(14'($urandom_range(2048)) - 14'd4096));
+      2: apb_write(RegLodMax, 32'(14'($urandom_range(4096))));
+      default: apb_write(RegNdClamp, 32'(14'($urandom_range(2048)) - 14'd2560));
+    endcase
+  end
+  drain();
+
+  // Sticky status and counters
+  check_counters();
+  apb_write(RegStatus, 32'h0000_0008);
+  apb_read(RegStatus, data, error);
+  if (data[3] || (scoreboard.kind_count[4] != 0 && !data[4]))
+    tb_error($sformatf("STATUS after clearing bit 3: %h", data));
+  apb_write(RegCntBase + 12, 32'h0000_0000, 4'b0000);
+  apb_expect(RegCntBase + 12, 0, "COUNT_3 after write");
+  if (scoreboard.kind_count[4] != 0)
+    apb_expect(RegCntBase + 16, scoreboard.kind_count[4], "COUNT_4 untouched");
+  clear_counters();
+  check_counters();
+
+  // Base write under traffic
+  queue_hits(2 * knobs.hits);
+  wait_cycles(300);
+  apb_write(RegDescBaseLo, 32'h0010_0000);
+  drain();
+
+  // Invalidate one texture, and every texture, after a descriptor change
+  for (int round = 0; round < 6; round++) begin
+    logic [TexIdW-1:0] tex_id = scene.hot_textures[round%scene.hot_textures.size()];
+    queue_hits(knobs.hits);
+    wait_cycles($urandom_range(400, 100));
+    change_desc(tex_id, round >= 4);
+    drain();
+  end
+
+  // Invalidate while merged misses wait on a slow fill
+  knobs.lat_min = 400;
+  knobs.lat_max = 400;
+  for (int round = 0; round < 3; round++) begin
+    logic [TexIdW-1:0] tex_id = scene.ColdTexBase + TexIdW'(16'h0100 + round);
+    scene.ensure_desc(tex_id);
+    for (int i = 0; i < 16; i++) begin
+      krl_hit_item item = scene.random_triangle();
+      item.req.tex_id = tex_id;
+      send_queue.push_back(item);
+    end
+    wait_cycles(12);
+    change_desc(tex_id, round == 2);
+    drain();
+  end
+endtask
+
+function automatic logic [31:0] lod_word(krl_lod_t value);
+  return {{(32 - LodW) {1'b0}}, value};
+endfunction
+
+function automatic logic [31:0] regs_value_lo();
+  return desc_base_shadow[31:0];
+endfunction
+
+// New descriptor contents for a texture, then an invalidate
+task automatic change_desc(logic [TexIdW-1:0] tex_id, bit all_textures);
+  desc_words_t words;
+  logic [AddrW-1:0] address = scene.desc_address(tex_id);
+  pause_hits();
+  memory.read_desc(address, words);
+  words[0] = {16'($urandom_range(4095)), 16'($urandom_range(4095))};
+  memory.write_desc(address, words);
+  apb_write(RegInvalidate, all_textures ? 32'h8000_0000 : 32'(tex_id));
+  resume_hits();
+endtask
+
+// Reset in mid-traffic, then a hit and an APB access in the first cycle after it
+task automatic test_reset();
+  logic [31:0] data;
+  bit error;
+  knobs.hits = 400;
+  knobs.lat_min = 100;
+  knobs.lat_max = 300;
+  start();
+
+  for (int round = 0; round < 3; round++) begin
+    krl_hit_item first;
+    apb_write(RegLodBias, 32'h0000_0180);
+    knobs.rsp_stall = 0.0;
+    queue_hits(knobs.hits);
+
+    // Stall the texture unit until a response waits and reads are outstanding.
+    wait_cycles(150 + 40 * round);
+    knobs.rsp_stall = 1.0;
+    while (!(hit_rsp_valid && attr_check.outstanding != 0)) @(posedge clk);
+    wait_cycles($urandom_range(5));
+    $display("reset: asserted with %0d hits and %0d attribute reads outstanding",
+             scoreboard.outstanding, attr_check.outstanding);
+    assert_reset();
+    knobs.rsp_stall = 0.0;
+
+    // Hit and APB access wait in the first cycle after reset.
+    first = scene.next_hit();
+    send_queue.push_front(first);
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    case (round)
+      0: apb_access(RegId, 1'b0, '0, '0, data, error, 1);
+      1: apb_access(RegLodBias, 1'b0, '0, '0, data, error, 1);
+      default: apb_access(RegLodBias, 1'b1, 32'h0000_0040, 4'b1111, data, error, 1);
+    endcase
+    if (error) tb_error("APB access in the first cycle after reset: PSLVERR");
+    if (round == 0 && data != KrlIdValue) tb_error($sformatf("ID read after reset: %h", data));
+    if (round == 1 && data != lod_word(LodBiasReset))
+      tb_error($sformatf("LOD_BIAS after reset: %h, expected the reset value", data));
+    if (round == 2) begin
+      apb_expect(RegLodBias, 32'h0000_0040, "LOD_BIAS written in the first cycle");
+      regs_shadow.lod_bias = 14'h0040;
+      scoreboard.add_regs_candidate(regs_shadow);
+    end
+    queue_hits(knobs.hits / 2);
+    drain();
+    $display("reset: first hit after reset accepted in cycle %0d", first_accept_after_reset);
+    if (scoreboard.last_item == null) tb_error("reset: no hit returned after reset");
+    check_counters();
+  end
+endtask
+
+// Descriptor lookups meeting fills, merges and evictions
+function automatic krl_hit_item texture_hit(logic [TexIdW-1:0] tex_id, int unsigned idle);
+  krl_hit_item item = scene.random_triangle();
+  item.req.tex_id  = tex_id;
+  item.idle_before = idle;
+  scene.ensure_desc(tex_id);
+  return item;
+endfunction
+
+task automatic test_desc_races();
+  logic [TexIdW-1:0] tex_id;
+  knobs.hits = 0;
+  knobs.lat_min = 60;
+  knobs.lat_max = 60;
+  start();
+
+  // A second lookup of a missing texture at every offset around the fill's return
+  for (int offset = 0; offset < 100; offset += 2) begin
+    tex_id = offset % 6 == 0 ? scene.PoisonTexBase + TexIdW'(offset % scene.NumPoisonTex) :
+        scene.ColdTexBase + TexIdW'(16'h2000 + offset);
+    send_queue.push_back(texture_hit(tex_id, 0));
+    send_queue.push_back(texture_hit(tex_id, offset));
+    send_queue.push_back(texture_hit(tex_id, 0));
+    drain();
+  end
+
+  // Back-to-back misses to one texture, mixed with screened hits
+  for (int round = 0; round < 20; round++) begin
+    tex_id = scene.ColdTexBase + TexIdW'(16'h3000 + round);
+    for (int i = 0; i < 6; i++) begin
+      send_queue.push_back(texture_hit(tex_id, 0));
+      if (i == 2)
+        send_queue.push_back(case_hit(krl_cases::NumNamed + round % krl_cases::NumFields));
+    end
+  end
+  drain();
+
+  // More textures than entries, so lookups meet entries being evicted
+  knobs.lat_min = 20;
+  knobs.lat_max = 120;
+  for (int round = 0; round < 12; round++)
+    for (int i = 0; i < 80; i++)
+      send_queue.push_back(texture_hit(
+                           scene.ColdTexBase + TexIdW'(16'h4000 + (i * 7 + round) % 80), 0));
+  drain();
+  check_counters();
+endtask
+
+// Hit-to-response time beyond the read, one hit at a time
+task automatic test_latency();
+  longint unsigned worst = 0;
+  real total = 0;
+  int unsigned measured = 0;
+  knobs.hits = 300;
+  knobs.desc_hit_target = 1.0;
+  start();
+  queue_hits(32);
+  drain();
+  for (int i = 0; i < knobs.hits; i++) begin
+    krl_hit_item item = scene.next_hit();
+    longint unsigned extra;
+    send_queue.push_back(item);
+    drain();
+    if (!attr_mem.read_latency.exists(item.req.rec_addr)) begin
+      tb_error("latency: no attribute read seen for a hit");
+      continue;
+    end
+    extra = scoreboard.last_latency - attr_mem.read_latency[item.req.rec_addr];
+    worst = extra > worst ? extra : worst;
+    total += real'(extra);
+    measured++;
+  end
+  $display("latency beyond the read: mean %.1f, worst %0d cycles over %0d hits (limit 40)",
+           total / measured, worst, measured);
+  if (worst > 40) tb_error($sformatf("latency: %0d cycles beyond the read", worst));
+endtask
+
+// Sustained hit rate with every read returned as soon as it is due
+task automatic test_throughput(bit burst);
+  int unsigned low, high;
+  real rate;
+  knobs.hits = 6000;
+  knobs.warp_burst = burst;
+  knobs.desc_hit_target = 0.91;
+  start();
+  queue_hits(knobs.hits);
+  drain();
+  low  = accept_log.size() / 5;
+  high = accept_log.size() * 4 / 5;
+  rate = real'(high - low) / real'(accept_log[high] - accept_log[low]);
+  $display("throughput: %.4f hits per clock over hits %0d to %0d, at most %0d outstanding", rate,
+           low, high, outstanding_max);
+  // One percent below the target is allowed for descriptor misses that bunch within the window.
+  if (rate < 0.495) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
+  if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
+    tb_error("throughput: descriptor hit rate below 90%");
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "random": test_random();
+    "plane": test_scene(krl_knobs::ScenePlane);
+    "mirror": test_scene(krl_knobs::SceneMirror);
+    "warp_burst": test_warp_burst();
+    "errors": test_errors();
+    "backpressure": test_backpressure();
+    "axi_stress": test_axi_stress();
+    "accuracy": test_accuracy();
+    "monotonic": test_monotonic();
+    "registers": test_registers();
+    "reset": test_reset();
+    "latency": test_latency();
+    "desc_races": test_desc_races();
+    "throughput": test_throughput(0);
+    "throughput_burst": test_throughput(1);
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+  finish_test();
+endtask
