@@ -338,6 +338,21 @@ module krl_warp_lists
       busy_q[w] && linked_q[head_q[w]] |-> next_done_q[head_q[w]] == done_q[next_q[head_q[w]]]);
     tail_unlinked_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[w] |-> !linked_q[tail_q[w]]);
+
+    // Round-robin bound: other warps are picked at most NumWarps - 1 times in a row over it
+    logic [WarpIdxW:0] passed_over_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_over_q <= '0;
+      end else if (!eligible[w] || grant[w]) begin
+        passed_over_q <= '0;
+      end else if (pick_found) begin
+        passed_over_q <= passed_over_q + 1'b1;
+      end
+    end
+
+    fair_pick_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(passed_over_q) < NumWarps);
   end
 `endif
 
