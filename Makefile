@@ -3,7 +3,7 @@
 BUILD   ?= build
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test unit tb mutants clean
+.PHONY: ci lint elab test unit tb mutants synth clean
 
 ci: lint elab test
 
@@ -24,6 +24,9 @@ tb:
 
 mutants:
 	python3 scripts/run_mutants.py $(BUILD)/mutants
+
+synth:
+	syn/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,261 @@
+#!/usr/bin/env bash
+# Full-size synthesis of krl_top in the OpenROAD flow, then timing at both corners
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "${1:-build/synth}"
+out=$(cd "${1:-build/synth}" && pwd)
+export TMPDIR=/tmp
+cores=${NUM_CORES:-4}
+report=$out/synth_report.txt
+rm -f "$report" "$out"/*.part "$out"/units_stat.json
+units_pid=
+
+fail() {
+  if [ -n "$units_pid" ]; then
+    kill "$units_pid" 2>/dev/null || true
+  fi
+  echo "synth: FAILED, $*"
+  exit 1
+}
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  fail "FLOW_HOME does not point at the OpenROAD flow"
+fi
+for tool in make yosys sta python3; do
+  command -v "$tool" >/dev/null 2>&1 || fail "$tool is not on PATH"
+done
+
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" NUM_CORES="$cores")
+results=$out/flow/results/asap7/krl_top/base
+reports=$out/flow/reports/asap7/krl_top/base
+objects=$out/flow/objects/asap7/krl_top/base
+netlist=$results/1_2_yosys.v
+
+flow_var() {
+  "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
+}
+
+wc_libs=$(flow_var WC_LIB_FILES)
+bc_libs=$(flow_var BC_LIB_FILES)
+lib_files=$(flow_var LIB_FILES)
+dont_use=$(flow_var DONT_USE_CELLS)
+if [ -z "$wc_libs" ] || [ -z "$bc_libs" ] || [ -z "$lib_files" ]; then
+  fail "the flow gives no Liberty files for the WC and BC corners"
+fi
+
+# Elaboration
+start=$(date +%s)
+echo "synth: elaboration, log in $out/flow.log"
+if ! "${flow[@]}" "$results/1_1_yosys_canonicalize.rtlil" >"$out/flow.log" 2>&1; then
+  tail -n 20 "$out/flow.log"
+  fail "the flow could not read the design"
+fi
+
+# Cells per unit
+# The flow flattens the design, so the units are mapped a second time with
+# their boundaries kept, from the same elaborated design and abc script. This
+# runs beside the flow's own mapping. Nothing is optimized across a unit
+# boundary here, so the sum is a little above the flat count.
+cat >"$out/units.tcl" <<EOF
+yosys -import
+set lib_args {}
+foreach lib {$lib_files} { lappend lib_args -liberty \$lib }
+set dont_use_args {}
+foreach cell {$dont_use} { lappend dont_use_args -dont_use \$cell }
+
+read_rtlil $results/1_1_yosys_canonicalize.rtlil
+hierarchy -check -top krl_top
+foreach module [tee -q -s result.string select -list-mod *] {
+  if {[regexp {^[^\$]+\\\$krl_top\.[^.]+\$} \$module]} {
+    setattr -mod -set keep_hierarchy 1 \$module
+  }
+}
+synth -top krl_top -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
+dfflibmap {*}\$lib_args {*}\$dont_use_args
+opt
+setundef -zero
+abc -script $FLOW_HOME/scripts/abc_speed.script {*}\$lib_args {*}\$dont_use_args -constr $objects/abc.constr -D 2500
+opt_clean -purge
+tee -q -o $out/units_stat.json stat -json {*}\$lib_args
+EOF
+echo "synth: cells per unit, log in $out/units.log"
+yosys -c "$out/units.tcl" >"$out/units.log" 2>&1 &
+units_pid=$!
+
+# Stock synthesis
+echo "synth: flow synthesis, log in $out/flow.log"
+if ! "${flow[@]}" synth >>"$out/flow.log" 2>&1; then
+  tail -n 20 "$out/flow.log"
+  fail "the flow's synthesis step did not finish"
+fi
+flow_minutes=$((($(date +%s) - start + 59) / 60))
+for file in "$netlist" "$reports/synth_stat.txt"; do
+  [ -s "$file" ] || fail "$file is missing"
+done
+
+if ! wait "$units_pid"; then
+  units_pid=
+  fail "the per-unit mapping did not finish (see $out/units.log)"
+fi
+units_pid=
+
+python3 - "$out/units_stat.json" "$reports/synth_stat.txt" >"$out/cells.part" <<'EOF'
+import json
+import re
+import sys
+
+flat = open(sys.argv[2]).read()
+cells = re.search(r"^\s*(\d+)(?:\s+\S+)?\s+cells$", flat, re.M)
+area = re.search(r"Chip area for (?:top )?module '\\?krl_top': ([\d.]+)", flat)
+if not cells or not area:
+    sys.exit("no cell count or area in the flow's synth_stat.txt")
+print(f"Flat netlist from the flow: {cells.group(1)} cells, {float(area.group(1)):.0f} um2 of cell area.")
+print()
+
+# Yosys prints its Liberty messages into the same file ahead of the JSON.
+text = open(sys.argv[1]).read()
+modules = json.loads(text[text.find("{\n"):])["modules"]
+rows = []
+top = None
+for name, module in modules.items():
+    name = name.lstrip("\\")
+    if name == "krl_top":
+        top = module
+    elif "$krl_top." in name:
+        module_name, instance = name.split("$krl_top.")
+        rows.append((instance, module_name, module["num_cells"], module["area"]))
+if top is None or not rows:
+    sys.exit("no unit modules in the per-unit statistics")
+own = top["num_cells"]
+print(f"{'Instance':<16} {'Module':<18} {'Cells':>8} {'Area um2':>10}")
+for instance, module_name, count, unit_area in sorted(rows, key=lambda row: -row[2]):
+    print(f"{instance:<16} {module_name:<18} {count:>8} {unit_area:>10.0f}")
+print(f"{'(top level)':<16} {'krl_top':<18} {own:>8}")
+print(f"{'sum':<16} {'':<18} {own + sum(row[2] for row in rows):>8}")
+EOF
+[ -s "$out/cells.part" ] || fail "the cell count section is empty"
+
+# Static timing
+# Slow corner for setup, fast corner for hold, ideal clock and no wire load.
+cat >"$out/sta.tcl" <<EOF
+define_corners WC BC
+foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
+foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
+read_verilog $netlist
+link_design krl_top
+read_sdc $root/syn/constraints.sdc
+
+# The reset net is unbuffered until placement, so only data pins are timed.
+set_false_path -from [get_ports rst_ni]
+
+check_setup -verbose
+
+proc unit_of {start end} {
+  foreach name [list \$end \$start] {
+    if {[regexp {^(u_[^./]+)\.} \$name -> unit]} {
+      return \$unit
+    }
+  }
+  return krl_top
+}
+
+foreach {corner check limit} {WC setup max BC hold min} {
+  set ends [find_timing_paths -corner \$corner -path_delay \$limit -endpoint_path_count 1 \
+    -group_path_count 1000000 -sort_by_slack]
+  if {[llength \$ends] == 0} {
+    puts "no \$check paths"
+    exit 1
+  }
+
+  set summary [dict create]
+  set worst {}
+  foreach path_end \$ends {
+    set slack [get_property \$path_end slack]
+    set start [get_full_name [get_property \$path_end startpoint]]
+    set end [get_full_name [get_property \$path_end endpoint]]
+    set unit [unit_of \$start \$end]
+    if {[llength \$worst] < 10} {
+      lappend worst [list \$slack \$unit \$start \$end]
+    }
+    if {![dict exists \$summary \$unit]} {
+      dict set summary \$unit [list \$slack 0 0.0 \$start \$end]
+    }
+    if {\$slack < 0} {
+      lassign [dict get \$summary \$unit] first failing total start_pin end_pin
+      dict set summary \$unit [list \$first [incr failing] [expr {\$total + \$slack}] \$start_pin \$end_pin]
+    }
+  }
+
+  set part [open $out/\$check.part w]
+  set wns [worst_slack -corner \$corner -\$limit]
+  set tns [total_negative_slack -corner \$corner -\$limit]
+  set failing 0
+  dict for {unit row} \$summary {
+    incr failing [lindex \$row 1]
+  }
+  puts \$part [format "%s at %s: WNS %.1f ps, TNS %.1f ps, %d of %d endpoints failing." \
+    \$check \$corner \$wns \$tns \$failing [llength \$ends]]
+  puts \$part ""
+  puts \$part "Worst \$check paths:"
+  puts \$part [format "%9s  %-14s  %s" "Slack ps" "Unit" "Startpoint -> endpoint"]
+  foreach row \$worst {
+    lassign \$row slack unit start end
+    puts \$part [format "%9.1f  %-14s  %s -> %s" \$slack \$unit \$start \$end]
+  }
+  puts \$part ""
+  puts \$part "Worst \$check path per unit:"
+  puts \$part [format "%-14s %9s %8s %11s  %s" "Unit" "Slack ps" "Failing" "TNS ps" "Startpoint -> endpoint"]
+  dict for {unit row} \$summary {
+    lassign \$row slack count total start end
+    puts \$part [format "%-14s %9.1f %8d %11.1f  %s -> %s" \$unit \$slack \$count \$total \$start \$end]
+  }
+  close \$part
+
+  report_checks -corner \$corner -path_delay \$limit -group_path_count 5 \
+    -fields {fanout cap slew} -digits 1
+}
+exit 0
+EOF
+echo "synth: static timing, log in $out/sta.log"
+if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
+  tail -n 20 "$out/sta.log"
+  fail "static timing did not finish (see $out/sta.log)"
+fi
+for part in cells setup hold; do
+  [ -s "$out/$part.part" ] || fail "report section $part is missing"
+done
+
+# Report
+setup_wns=$(sed -n '1s/.*WNS \([-0-9.]*\) ps.*/\1/p' "$out/setup.part")
+hold_wns=$(sed -n '1s/.*WNS \([-0-9.]*\) ps.*/\1/p' "$out/hold.part")
+[ -n "$setup_wns" ] && [ -n "$hold_wns" ] || fail "no worst slack in the timing sections"
+setup_result=$(awk -v slack="$setup_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pass") }')
+hold_result=$(awk -v slack="$hold_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pass") }')
+{
+  echo "krl_top synthesis, ASAP7, clk_i at 2500 ps"
+  echo "Flow synthesis took about $flow_minutes minutes. Timing is before placement,"
+  echo "with an ideal clock, no wire load and no path from rst_ni."
+  echo
+  echo "== Cells"
+  cat "$out/cells.part"
+  echo
+  echo "== Setup, slow corner"
+  cat "$out/setup.part"
+  echo
+  echo "== Hold, fast corner"
+  cat "$out/hold.part"
+  echo
+  echo "== Result"
+  echo "setup $setup_result, hold $hold_result (before hold repair)"
+} >"$report"
+rm -f "$out"/*.part
+echo "synth: report in $report"
+echo "synth: setup $setup_result (WNS $setup_wns ps), hold $hold_result (WNS $hold_wns ps)"
+
+# Hold is reported but does not fail the run, because layout inserts the hold
+# buffers and make pnr checks the result.
+if [ "$setup_result" != pass ]; then
+  exit 2
+fi
