@@ -14,18 +14,28 @@ package krl_pkg;
     bit          en_gate;
   } krl_cfg_t;
 
-  // The optional features are not built yet, so the default leaves them out.
-  localparam krl_cfg_t KrlCfgDefault = '{
-      num_tags: 128,
-      num_warps: 32,
-      num_attr_ids: 16,
-      num_desc_entries: 64,
-      num_groups: 64,
-      num_levels: 16,
-      en_aniso: 1'b0,
-      en_curvature: 1'b0,
-      en_gate: 1'b0
-  };
+  // Full sizes with a chosen set of optional features
+  function automatic krl_cfg_t krl_cfg_features(bit aniso, bit curvature, bit gate);
+    return
+    '{
+        num_tags: 128,
+        num_warps: 32,
+        num_attr_ids: 16,
+        num_desc_entries: 64,
+        num_groups: 64,
+        num_levels: 16,
+        en_aniso: aniso,
+        en_curvature: curvature,
+        en_gate: gate
+    }
+    ;
+  endfunction
+
+  localparam krl_cfg_t KrlCfgFull = krl_cfg_features(1'b1, 1'b1, 1'b1);
+  localparam krl_cfg_t KrlCfgMin = krl_cfg_features(1'b0, 1'b0, 1'b0);
+
+  // The curvature term and the anisotropic footprint are not in the shipped default yet
+  localparam krl_cfg_t KrlCfgDefault = krl_cfg_features(1'b0, 1'b0, 1'b1);
 
   // Field widths
   localparam int unsigned Fp32W = 32;
@@ -79,6 +89,9 @@ package krl_pkg;
   // Special-function unit
   localparam int unsigned SfuLat = 5;
 
+  // Geometry-LOD gate
+  localparam int unsigned GateLatency = 12;
+
   typedef logic [Fp32W-1:0] fp32_t;
   typedef logic signed [LogW-1:0] krl_log_t;
   typedef logic signed [LodW-1:0] krl_lod_t;
@@ -97,7 +110,6 @@ package krl_pkg;
 
   typedef enum logic [1:0] {
     KrlQStOk     = 2'h0,
-    KrlQStNoGate = 2'h1,
     KrlQStErrNan = 2'h2,
     KrlQStErrInf = 2'h3
   } krl_qstatus_e;
