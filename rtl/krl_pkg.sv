@@ -267,6 +267,10 @@ package krl_pkg;
   localparam logic [ApbAddrW-1:0] RegInvalidate = 12'h028;
   localparam logic [ApbAddrW-1:0] RegStatus = 12'h030;
   localparam logic [ApbAddrW-1:0] RegCntBase = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegGateAddr = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegGateData = 12'h104;
+  localparam logic [ApbAddrW-1:0] RegGroupBudget = 12'h200;
+  localparam logic [ApbAddrW-1:0] RegGroupLevels = 12'h300;
 
   localparam logic [ApbDataW-1:0] KrlIdValue = 32'h4b52_4c01;
   localparam int unsigned NumCounters = 9;

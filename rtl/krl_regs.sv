@@ -77,10 +77,6 @@ module krl_regs
   localparam int unsigned KindQueryError = 8;
 
   // Gate registers
-  localparam logic [ApbAddrW-1:0] RegGateAddr = 12'h100;
-  localparam logic [ApbAddrW-1:0] RegGateData = 12'h104;
-  localparam logic [ApbAddrW-1:0] RegGroupBudget = 12'h200;
-  localparam logic [ApbAddrW-1:0] RegGroupLevels = 12'h300;
   localparam logic [ApbAddrW-1:0] GroupSpan = ApbAddrW'(NumGroups * ApbStrbW);
   localparam int unsigned GateLevelLsb = 8;
   localparam int unsigned GroupSelW = GroupW;

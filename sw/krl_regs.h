@@ -16,6 +16,14 @@
 #define KRL_COUNT_OFFSET(k)     (0x040u + 4u * (unsigned)(k))
 #define KRL_NUM_COUNTS          9u
 
+/* Geometry-LOD gate, present when FEATURES.GATE is set */
+#define KRL_GATE_ADDR_OFFSET        0x100u
+#define KRL_GATE_DATA_OFFSET        0x104u
+#define KRL_GROUP_BUDGET_OFFSET(g)  (0x200u + 4u * (unsigned)(g))
+#define KRL_GROUP_LEVELS_OFFSET(g)  (0x300u + 4u * (unsigned)(g))
+#define KRL_NUM_GROUPS              64u
+#define KRL_NUM_LEVELS              16u
+
 /* ID */
 #define KRL_ID_VALUE 0x4B524C01u
 
@@ -50,6 +58,23 @@
 #define KRL_INVALIDATE_TEX_ID_MASK  0x0000FFFFu
 #define KRL_INVALIDATE_ALL_SHIFT    31u
 #define KRL_INVALIDATE_ALL_MASK     0x80000000u
+
+/* GATE_ADDR selects the table entry that GATE_DATA writes; the level advances after each write */
+#define KRL_GATE_ADDR_GROUP_SHIFT 0u
+#define KRL_GATE_ADDR_GROUP_MASK  0x0000003Fu
+#define KRL_GATE_ADDR_LEVEL_SHIFT 8u
+#define KRL_GATE_ADDR_LEVEL_MASK  0x00000F00u
+#define KRL_GATE_ADDR_RESET       0x00000000u
+
+/* GROUP_BUDGET holds an FP32 budget, GROUP_LEVELS the level count 0 to 16 */
+#define KRL_GROUP_BUDGET_RESET 0x00000000u
+#define KRL_GROUP_LEVELS_MASK  0x0000001Fu
+#define KRL_GROUP_LEVELS_RESET 0x00000000u
+
+/* Query answer status */
+#define KRL_QST_OK      0x0u
+#define KRL_QST_ERR_NAN 0x2u
+#define KRL_QST_ERR_INF 0x3u
 
 /* Kinds counted by STATUS bit k and COUNT_k */
 #define KRL_KIND_ERR_NAN      0u

@@ -1,0 +1,71 @@
+/* Register header values for the header consistency test */
+#include <string.h>
+#include "krl_regs.h"
+
+struct entry {
+  const char *name;
+  unsigned value;
+};
+
+static const struct entry entries[] = {
+  {"ID_OFFSET", KRL_ID_OFFSET},
+  {"FEATURES_OFFSET", KRL_FEATURES_OFFSET},
+  {"LOD_BIAS_OFFSET", KRL_LOD_BIAS_OFFSET},
+  {"LOD_MIN_OFFSET", KRL_LOD_MIN_OFFSET},
+  {"LOD_MAX_OFFSET", KRL_LOD_MAX_OFFSET},
+  {"ND_CLAMP_OFFSET", KRL_ND_CLAMP_OFFSET},
+  {"DESC_BASE_LO_OFFSET", KRL_DESC_BASE_LO_OFFSET},
+  {"DESC_BASE_HI_OFFSET", KRL_DESC_BASE_HI_OFFSET},
+  {"INVALIDATE_OFFSET", KRL_INVALIDATE_OFFSET},
+  {"STATUS_OFFSET", KRL_STATUS_OFFSET},
+  {"COUNT0_OFFSET", KRL_COUNT_OFFSET(0)},
+  {"COUNT8_OFFSET", KRL_COUNT_OFFSET(8)},
+  {"NUM_COUNTS", KRL_NUM_COUNTS},
+  {"GATE_ADDR_OFFSET", KRL_GATE_ADDR_OFFSET},
+  {"GATE_DATA_OFFSET", KRL_GATE_DATA_OFFSET},
+  {"GROUP_BUDGET0_OFFSET", KRL_GROUP_BUDGET_OFFSET(0)},
+  {"GROUP_BUDGET63_OFFSET", KRL_GROUP_BUDGET_OFFSET(63)},
+  {"GROUP_LEVELS0_OFFSET", KRL_GROUP_LEVELS_OFFSET(0)},
+  {"GROUP_LEVELS63_OFFSET", KRL_GROUP_LEVELS_OFFSET(63)},
+  {"ID_VALUE", KRL_ID_VALUE},
+  {"FEATURES_ANISO_MASK", KRL_FEATURES_ANISO_MASK},
+  {"FEATURES_CURVATURE_MASK", KRL_FEATURES_CURVATURE_MASK},
+  {"FEATURES_GATE_MASK", KRL_FEATURES_GATE_MASK},
+  {"LOD_MASK", KRL_LOD_MASK},
+  {"LOD_BIAS_RESET", KRL_LOD_BIAS_RESET},
+  {"LOD_MIN_RESET", KRL_LOD_MIN_RESET},
+  {"LOD_MAX_RESET", KRL_LOD_MAX_RESET},
+  {"ND_CLAMP_RESET", KRL_ND_CLAMP_RESET},
+  {"DESC_BASE_LO_MASK", KRL_DESC_BASE_LO_MASK},
+  {"DESC_BASE_HI_MASK", KRL_DESC_BASE_HI_MASK},
+  {"STATUS_MASK", KRL_STATUS_MASK},
+  {"GATE_ADDR_GROUP_MASK", KRL_GATE_ADDR_GROUP_MASK},
+  {"GATE_ADDR_LEVEL_MASK", KRL_GATE_ADDR_LEVEL_MASK},
+  {"GROUP_LEVELS_MASK", KRL_GROUP_LEVELS_MASK},
+  {"ST_OK", KRL_ST_OK},
+  {"ST_WORLD_DEGEN", KRL_ST_WORLD_DEGEN},
+  {"ST_UV_DEGEN", KRL_ST_UV_DEGEN},
+  {"ST_ERR_NAN", KRL_ST_ERR_NAN},
+  {"ST_ERR_INF", KRL_ST_ERR_INF},
+  {"ST_ERR_ZERO_DIR", KRL_ST_ERR_ZERO_DIR},
+  {"ST_ERR_FETCH", KRL_ST_ERR_FETCH},
+  {"ST_ERR_DESC", KRL_ST_ERR_DESC},
+  {"ST_ERR_RECORD", KRL_ST_ERR_RECORD},
+  {"QST_OK", KRL_QST_OK},
+  {"QST_ERR_NAN", KRL_QST_ERR_NAN},
+  {"QST_ERR_INF", KRL_QST_ERR_INF},
+};
+
+/* Returns 1 and the value when the name is in the header's table */
+#ifdef __cplusplus
+extern "C"
+#endif
+int krl_header_value(const char *name, unsigned *value) {
+  for (unsigned i = 0; i < sizeof(entries) / sizeof(entries[0]); i++) {
+    if (strcmp(entries[i].name, name) == 0) {
+      *value = entries[i].value;
+      return 1;
+    }
+  }
+  return 0;
+}
