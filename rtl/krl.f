@@ -16,6 +16,9 @@ rtl/krl_fp_lzc.sv
 rtl/krl_fp_two_diff.sv
 rtl/krl_fp_sop.sv
 rtl/krl_geom_pos.sv
+rtl/krl_oct_decode.sv
+rtl/krl_curvature.sv
+rtl/krl_major_axis.sv
 rtl/krl_geom_attr.sv
 rtl/krl_sfu_table.sv
 rtl/krl_sfu_lane.sv

@@ -3,7 +3,8 @@
 // We sum the log terms with two extra fraction bits, so the halves and the
 // quarter stay exact, and round only once at the end. The n·d clamp is applied
 // by forming both differences and keeping the smaller one. The registers are
-// sampled once, when the hit enters, so every hit sees one consistent set.
+// sampled once, when the hit enters, so every hit sees one consistent set. The
+// minor-axis level of the anisotropic build follows the same steps beside λ.
 module krl_cone_update
   import krl_pkg::*;
 #(
@@ -41,6 +42,8 @@ module krl_cone_update
   localparam krl_lod_t LodHighest = {1'b0, {(LodW - 1) {1'b1}}};
   localparam sum_t LodLowestWide = sum_t'(LodLowest);
   localparam sum_t LodHighestWide = sum_t'(LodHighest);
+  localparam sum_t MinorLimit = sum_t'(4) <<< SumFracW;
+  localparam logic [AxisW-1:0] AxisOne = AxisW'(1) << 14;
 
   // Log terms at the sum scale
   function automatic sum_t widen_log(krl_log_t value, int unsigned shift);
@@ -105,6 +108,16 @@ module krl_cone_update
   assign force_low = status == KrlStUvDegen || (status == KrlStOk && in_i.cone.w_zero);
   assign pass_cone = !status_is_error(status) && in_i.info.secondary;
 
+  fp32_t gamma_out;
+
+  if (Cfg.en_curvature) begin : g_curv
+    assign gamma_out = in_i.gamma_out;
+  end else begin : g_no_curv
+    logic unused_gamma;
+    assign gamma_out = in_i.cone.gamma;
+    assign unused_gamma = ^in_i.gamma_out;
+  end
+
   logic                   s1_valid_q;
   logic        [TagW-1:0] s1_tag_q;
   krl_status_e            s1_status_q;
@@ -140,7 +153,7 @@ module krl_cone_update
       s1_lod_min_q    <= regs_i.lod_min;
       s1_lod_max_q    <= regs_i.lod_max;
       s1_w_out_q      <= pass_cone ? in_i.cone.w_hit : '0;
-      s1_gamma_out_q  <= pass_cone ? in_i.cone.gamma : '0;
+      s1_gamma_out_q  <= pass_cone ? gamma_out : '0;
     end
   end
 
@@ -231,11 +244,90 @@ module krl_cone_update
     end
   end
 
+  // Minor axis: x + max(nd, -4) is the sum without the n·d term unless nd is below -4
+  krl_lod_t lod_minor;
+  logic [AxisW-1:0] axis_u, axis_v;
+
+  if (Cfg.en_aniso) begin : g_aniso
+    logic [AxisW-1:0] s1_axis_u_q, s1_axis_v_q, s2_axis_u_q, s2_axis_v_q;
+    sum_t minor_raw, minor_clamped, s2_minor_q;
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        s1_axis_u_q <= in_i.axis_u;
+        s1_axis_v_q <= in_i.axis_v;
+      end
+    end
+
+    assign minor_raw = (s1_nd_raw_q < -MinorLimit) ? x_raw - MinorLimit : s1_rest_q;
+    assign minor_clamped = (nd_clamp_wide < -MinorLimit) ? x_clamped - MinorLimit : s1_rest_q;
+
+    always_ff @(posedge clk_i) begin
+      if (s1_valid_q) begin
+        s2_minor_q  <= use_clamp ? minor_clamped : minor_raw;
+        s2_axis_u_q <= s1_axis_u_q;
+        s2_axis_v_q <= s1_axis_v_q;
+      end
+    end
+
+    // Round, saturate and clamp exactly as λ
+    sum_t minor_rounded;
+    krl_lod_t minor_saturated, minor_clamped_lod;
+
+    assign minor_rounded = s2_minor_q >>> LodShift;
+
+    always_comb begin
+      if (minor_rounded < LodLowestWide) begin
+        minor_saturated = LodLowest;
+      end else if (minor_rounded > LodHighestWide) begin
+        minor_saturated = LodHighest;
+      end else begin
+        minor_saturated = krl_lod_t'(minor_rounded);
+      end
+      if (minor_saturated > s2_lod_max_q) begin
+        minor_clamped_lod = s2_lod_max_q;
+      end else if (minor_saturated < s2_lod_min_q) begin
+        minor_clamped_lod = lod_low;
+      end else begin
+        minor_clamped_lod = minor_saturated;
+      end
+    end
+
+    // Degenerate footprints have no shape, and errors carry no axis.
+    always_comb begin
+      if (s2_force_high_q) begin
+        lod_minor = s2_lod_max_q;
+      end else if (s2_force_low_q) begin
+        lod_minor = lod_low;
+      end else begin
+        lod_minor = minor_clamped_lod;
+      end
+      if (status_is_error(s2_status_q)) begin
+        axis_u = '0;
+        axis_v = '0;
+      end else if (s2_status_q != KrlStOk) begin
+        axis_u = AxisOne;
+        axis_v = '0;
+      end else begin
+        axis_u = s2_axis_u_q;
+        axis_v = s2_axis_v_q;
+      end
+    end
+  end else begin : g_no_aniso
+    logic unused_axis;
+    assign lod_minor = lod;
+    assign axis_u = '0;
+    assign axis_v = '0;
+    assign unused_axis = ^{in_i.axis_u, in_i.axis_v};
+  end
+
   always_comb begin
     out_d           = '0;
     out_d.status    = s2_status_q;
     out_d.lod       = lod;
-    out_d.lod_minor = lod;
+    out_d.lod_minor = lod_minor;
+    out_d.axis_u    = axis_u;
+    out_d.axis_v    = axis_v;
     out_d.w_out     = s2_w_out_q;
     out_d.gamma_out = s2_gamma_out_q;
   end
@@ -273,6 +365,9 @@ module krl_cone_update
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
       in_valid_i, Latency
   ));
+  minor_within_ratio_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> int'(out_o.lod_minor) >= int'(out_o.lod) - 4 * (1 << LodFracW));
   lod_in_clamps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_o.lod <= $past(
       regs_i.lod_max, Latency

@@ -3,8 +3,11 @@
 // We screen the record's UV values, take the UV edges as exact high and low
 // pairs and form A_uv from the exact partial products with one rounding, as
 // the position phase does for c. The texture extent W * H is converted to FP32
-// beside it, and one SFU lane returns log2|A_uv| and log2(W * H). Hits arrive
-// on odd cycles, at most one every two clocks, and leave after a fixed latency.
+// beside it, and one SFU lane returns log2|A_uv| and log2(W * H). The major
+// axis runs beside them and finishes with them. The curvature term needs a
+// Newton step after its rsqrt, so it sets a longer latency in its build. Hits
+// arrive on odd cycles, at most one every two clocks, and leave after a fixed
+// latency.
 module krl_geom_attr
   import krl_pkg::*;
 #(
@@ -59,7 +62,11 @@ module krl_geom_attr
   localparam int unsigned AuvLogCycle = CrossCycle + SopLat;
   localparam int unsigned WhLogCycle = AuvLogCycle - 1;
   localparam int unsigned WhCycle = WhLogCycle - AreaStages;
-  localparam int unsigned Latency = AuvLogCycle + SfuLat;
+  localparam int unsigned BaseCycle = AuvLogCycle + SfuLat;
+
+  // The curvature term takes a Newton step after its rsqrt and finishes later.
+  localparam int unsigned CurvLatency = 25;
+  localparam int unsigned Latency = Cfg.en_curvature ? CurvLatency : BaseCycle;
 
   // Delay lines shift every other cycle. Slot m of a line whose first register
   // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
@@ -69,6 +76,7 @@ module krl_geom_attr
 
   localparam int unsigned CtxSlot = slot_for(EdgeCycle, Latency);
   localparam int unsigned SizeSlot = slot_for(EdgeCycle, WhCycle);
+  localparam int unsigned BaseSlot = slot_for(BaseCycle, Latency);
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
@@ -139,9 +147,15 @@ module krl_geom_attr
   ctx_t  ctx_in;
   size_t size_in;
 
+  // The feature fields of the row are used at the start of the phase only.
   always_comb begin
     ctx_in.info = in_i.info;
     ctx_in.cone = in_i.cone;
+    ctx_in.cone.curv_q1 = '0;
+    ctx_in.cone.curv_q2 = '0;
+    ctx_in.cone.curv_dir = '0;
+    ctx_in.cone.axis_b1 = '0;
+    ctx_in.cone.axis_b2 = '0;
     ctx_in.record_err = record_err;
     size_in.height = SizeW'(in_i.desc.height_m1) + 1'b1;
     size_in.width = SizeW'(in_i.desc.width_m1) + 1'b1;
@@ -248,7 +262,7 @@ module krl_geom_attr
 
   // Logarithms: W * H on even cycles, A_uv on odd cycles
   always_comb begin
-    sfu_req_o = '0;
+    sfu_req_o[0] = '0;
     sfu_req_o[0].valid = valid_q[WhLogCycle] || valid_q[AuvLogCycle];
     sfu_req_o[0].op = KrlSfuLog2;
     sfu_req_o[0].operand = phase_i ? auv : area_fp_q;
@@ -262,23 +276,121 @@ module krl_geom_attr
     end
   end
 
+  // Curvature on lanes 1 and 2, early in the phase
+  localparam int unsigned CurvLanes = 2;
+  localparam int unsigned LaneCurv = 1;
+  localparam int unsigned LaneAxis = Cfg.en_curvature ? 2 : 1;
+
+  sfu_req_t [CurvLanes-1:0] curv_req;
+  fp32_t gamma_out;
+
+  if (Cfg.en_curvature) begin : g_curv
+    krl_curvature #(
+        .sfu_req_t(sfu_req_t),
+        .sfu_rsp_t(sfu_rsp_t),
+        .Latency  (CurvLatency)
+    ) u_curvature (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .phase_i    (phase_i),
+        .in_valid_i (in_valid_i),
+        .nrm_i      (in_i.record.nrm),
+        .q1_i       (in_i.cone.curv_q1),
+        .q2_i       (in_i.cone.curv_q2),
+        .dir_i      (in_i.cone.curv_dir),
+        .gamma_i    (in_i.cone.gamma),
+        .sfu_req_o  (curv_req),
+        .sfu_rsp_i  (sfu_rsp_i[LaneCurv+:CurvLanes]),
+        .gamma_out_o(gamma_out)
+    );
+  end else begin : g_no_curv
+    assign curv_req  = '0;
+    assign gamma_out = '0;
+  end
+
+  // Major axis on the last lane, late in the phase
+  sfu_req_t axis_req;
+  logic [AxisW-1:0] axis_u, axis_v;
+
+  if (Cfg.en_aniso) begin : g_aniso
+    krl_major_axis #(
+        .sfu_req_t(sfu_req_t),
+        .sfu_rsp_t(sfu_rsp_t)
+    ) u_major_axis (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .phase_i   (phase_i),
+        .in_valid_i(in_valid_i),
+        .uv_i      (uv),
+        .b1_i      (in_i.cone.axis_b1),
+        .b2_i      (in_i.cone.axis_b2),
+        .sfu_req_o (axis_req),
+        .sfu_rsp_i (sfu_rsp_i[LaneAxis]),
+        .axis_u_o  (axis_u),
+        .axis_v_o  (axis_v)
+    );
+  end else begin : g_no_aniso
+    assign axis_req = '0;
+    assign axis_u   = '0;
+    assign axis_v   = '0;
+  end
+
+  // Lane 2 carries the third normal early and the axis late, so they never meet.
+  if (Lanes > 1) begin : g_lanes
+    always_comb begin
+      for (int l = 1; l < Lanes; l++) begin
+        sfu_req_o[l] = '0;
+        if (Cfg.en_curvature && curv_req[l-LaneCurv].valid) begin
+          sfu_req_o[l] = curv_req[l-LaneCurv];
+        end else if (Cfg.en_aniso && l == LaneAxis) begin
+          sfu_req_o[l] = axis_req;
+        end
+      end
+    end
+  end
+
+  // Fields ready at the base latency, delayed in the curvature build
+  out_t base_row, base_out;
+
+  always_comb begin
+    base_row          = '0;
+    base_row.log_auv  = sfu_rsp_i[0].log2;
+    base_row.auv_zero = sfu_rsp_i[0].is_zero;
+    base_row.log_wh   = log_wh_q;
+    base_row.axis_u   = axis_u;
+    base_row.axis_v   = axis_v;
+  end
+
+  if (Latency == BaseCycle) begin : g_base_direct
+    assign base_out = base_row;
+  end else begin : g_base_line
+    out_t [BaseSlot:0] base_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!phase_i) begin
+        base_q <= {base_q[BaseSlot-1:0], base_row};
+      end
+    end
+
+    assign base_out = base_q[BaseSlot];
+  end
+
   // Result to the cone update
   always_comb begin
-    out_o            = '0;
+    out_o            = base_out;
     out_o.info       = ctx_q[CtxSlot].info;
     out_o.cone       = ctx_q[CtxSlot].cone;
-    out_o.log_auv    = sfu_rsp_i[0].log2;
-    out_o.auv_zero   = sfu_rsp_i[0].is_zero;
-    out_o.log_wh     = log_wh_q;
     out_o.record_err = ctx_q[CtxSlot].record_err;
+    out_o.gamma_out  = gamma_out;
   end
 
   assign out_valid_o = valid_q[Latency];
 
-  // Fields that the attribute phase does not read yet
+  // Fields that the attribute phase does not read in every build
   logic unused_in;
   always_comb begin
-    unused_in = ^in_i.record.nrm;
+    unused_in = ^{in_i.record.nrm, in_i.cone.curv_q1, in_i.cone.curv_q2, in_i.cone.curv_dir,
+                  in_i.cone.axis_b1, in_i.cone.axis_b2, curv_req, axis_req};
     for (int l = 0; l < Lanes; l++) begin
       unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
       if (l > 0) begin
@@ -292,7 +404,7 @@ module krl_geom_attr
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> phase_i);
   rsp_due_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[WhLogCycle+SfuLat] || valid_q[Latency] |-> sfu_rsp_i[0].valid);
+    valid_q[WhLogCycle+SfuLat] || valid_q[BaseCycle] |-> sfu_rsp_i[0].valid);
   out_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !phase_i);
 `endif

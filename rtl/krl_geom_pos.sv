@@ -3,8 +3,10 @@
 // We take the edges as exact high and low pairs, form each cross-product
 // component from the exact partial products with one rounding, then c.c, c.d,
 // d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
-// lanes. Hits arrive on even cycles, so every operator serves one operation on
-// each phase and the whole phase has a fixed latency with no stall.
+// lanes. The curvature build adds q1, q2 and 2 * w_hit / D through a third
+// lane, and the anisotropic build adds the barycentric weights of the
+// projected direction. Hits arrive on even cycles, so every operator serves one
+// operation on each phase and the phase has a fixed latency with no stall.
 module krl_geom_pos
   import krl_pkg::*;
 #(
@@ -41,6 +43,17 @@ module krl_geom_pos
   localparam int unsigned CrossWinW = 96;
   localparam int unsigned DotWinW = 64;
   localparam fp32_t FpOne = 32'h3f80_0000;
+  localparam fp32_t FpTwo = 32'h4000_0000;
+  localparam fp32_t FpMaxFinite = 32'h7f7f_ffff;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned MagW = ExpW + FracW;
+  localparam int unsigned Bias = 127;
+  localparam int unsigned QTerms = 4;
+  localparam int unsigned GramTerms = 3 * NumAxes;
+  localparam int unsigned MulTerms = 2;
+  localparam int unsigned MulWinW = 56;
+  localparam int unsigned LaneRcp = 2;
   localparam int unsigned AxisX = 0;
   localparam int unsigned AxisY = 1;
   localparam int unsigned AxisZ = 2;
@@ -54,8 +67,30 @@ module krl_geom_pos
   localparam int unsigned DotCycle = CrossCycle + SopLat + 1;
   localparam int unsigned LogCycle = DotCycle + SopLat;
   localparam int unsigned RspCycle = LogCycle + SfuLat;
-  localparam int unsigned Latency = RspCycle + 1;
+  localparam int unsigned BaseCycle = RspCycle + 1;
   localparam int unsigned LineLoadCycle = EdgeCycle + 1;
+
+  // Curvature: q and D / 2 beside the cross product, then rcp, F = w_hit / (D / 2) and F * q
+  localparam int unsigned QCycle = CrossCycle;
+  localparam int unsigned QLineCycle = QCycle + SopLat + 1;
+  localparam int unsigned RcpCycle = QCycle + SopLat;
+  localparam int unsigned FCycle = RcpCycle + SfuLat;
+  localparam int unsigned FqCycle = FCycle + SopLat;
+  localparam int unsigned CurvLatency = FqCycle + SopLat + 2;
+
+  // Anisotropy: d.e1, d.e2 and the Gram matrix beside the cross product, then B1, B2 and a scale
+  localparam int unsigned GramCycle = CrossCycle;
+  localparam int unsigned WeightCycle = GramCycle + SopLat + 1;
+  localparam int unsigned ScaleCycle = WeightCycle + SopLat + 2;
+  localparam int unsigned AxisLatency = ScaleCycle + 2;
+
+  function automatic int unsigned max_of(int unsigned a, int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  localparam int unsigned Latency = max_of(
+      BaseCycle, max_of(Cfg.en_curvature ? CurvLatency : 0, Cfg.en_aniso ? AxisLatency : 0)
+  );
 
   // Delay lines shift every other cycle. Slot m of a line whose first register
   // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
@@ -64,6 +99,10 @@ module krl_geom_pos
   endfunction
 
   localparam int unsigned DirSlot = slot_for(LineLoadCycle, DotCycle);
+  localparam int unsigned DirOutSlot = slot_for(LineLoadCycle, Latency);
+  localparam int unsigned DirGramSlot = slot_for(LineLoadCycle, GramCycle + 1);
+  localparam int unsigned DirLast = max_of(DirSlot, Cfg.en_curvature ? DirOutSlot : 0);
+  localparam int unsigned BaseSlot = slot_for(BaseCycle, Latency);
   localparam int unsigned CtxSlot = slot_for(LineLoadCycle, Latency);
   localparam int unsigned WhitLogSlot = slot_for(WhitCycle + SopLat, LogCycle + 1);
   localparam int unsigned WhitOutSlot = slot_for(WhitCycle + SopLat, Latency);
@@ -115,12 +154,12 @@ module krl_geom_pos
 
   // Context and direction lines
   ctx_t [CtxSlot:0] ctx_q;
-  fp32_t [DirSlot:0][NumAxes-1:0] dir_q;
+  fp32_t [DirLast:0][NumAxes-1:0] dir_q;
 
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
       ctx_q <= {ctx_q[CtxSlot-1:0], ctx_t'{tag: tag_q, gamma: in_q.gamma}};
-      dir_q <= {dir_q[DirSlot-1:0], in_q.dir};
+      dir_q <= {dir_q[DirLast-1:0], in_q.dir};
     end
   end
 
@@ -249,7 +288,8 @@ module krl_geom_pos
   assign log_valid = valid_q[LogCycle] || valid_q[LogCycle+1];
 
   always_comb begin
-    sfu_req_o = '0;
+    sfu_req_o[0] = '0;
+    sfu_req_o[1] = '0;
     sfu_req_o[0].valid = log_valid;
     sfu_req_o[0].op = KrlSfuLog2;
     sfu_req_o[0].operand = phase_i ? whit_q[WhitLogSlot] : dot_dd_res;
@@ -269,18 +309,328 @@ module krl_geom_pos
     end
   end
 
+  // Logarithm fields of the row, delayed when a feature lengthens the phase
+  out_t base_row, base_out;
+
+  always_comb begin
+    base_row         = '0;
+    base_row.log_w   = sfu_rsp_i[0].log2;
+    base_row.log_cd  = log_cd_q;
+    base_row.log_cc  = sfu_rsp_i[1].log2;
+    base_row.log_dd  = log_dd_q;
+    base_row.w_zero  = sfu_rsp_i[0].is_zero;
+    base_row.cd_zero = cd_zero_q;
+    base_row.cc_zero = sfu_rsp_i[1].is_zero;
+  end
+
+  if (Latency == BaseCycle) begin : g_base_direct
+    assign base_out = base_row;
+  end else begin : g_base_line
+    out_t [BaseSlot:0] base_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!phase_i) begin
+        base_q <= {base_q[BaseSlot-1:0], base_row};
+      end
+    end
+
+    assign base_out = base_q[BaseSlot];
+  end
+
+  // Curvature terms
+  fp32_t [NumAxes-1:0] curv_q1, curv_q2, curv_dir;
+
+  if (Cfg.en_curvature) begin : g_curv
+    localparam int unsigned Q1Slot = slot_for(QLineCycle, FqCycle);
+    localparam int unsigned Q2Slot = slot_for(QLineCycle, FqCycle + 1);
+    localparam int unsigned WhitFSlot = slot_for(WhitCycle + SopLat, FCycle);
+
+    // q1 = 2 e1 - e2 on odd cycles and q2 = 2 e2 - e1 on even cycles, one rounding each
+    fp32_t [NumAxes-1:0] q_res, q1_hold;
+
+    for (genvar k = 0; k < NumAxes; k++) begin : g_q
+      pair_t first, second;
+      fp32_t [QTerms-1:0] q_a;
+
+      assign first  = phase_i ? edge1_q[k] : edge2[k];
+      assign second = phase_i ? edge2[k] : edge1_q[k];
+      assign q_a    = {first.hi, first.lo, second.hi, second.lo};
+
+      krl_fp_sop #(
+          .NumTerms(QTerms),
+          .WinW    (CrossWinW),
+          .Latency (SopLat)
+      ) u_q (
+          .clk_i(clk_i),
+          .a_i  (q_a),
+          .b_i  ({FpTwo, FpTwo, FpOne, FpOne}),
+          .neg_i(4'b0011),
+          .res_o(q_res[k])
+      );
+    end
+
+    // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor
+    fp32_t [GramTerms-1:0] gram_a, gram_b;
+    fp32_t half_d;
+
+    always_comb begin
+      for (int k = 0; k < NumAxes; k++) begin
+        gram_a[2*NumAxes+k] = edge1_q[k].hi;
+        gram_b[2*NumAxes+k] = edge1_q[k].hi;
+        gram_a[NumAxes+k]   = edge2[k].hi;
+        gram_b[NumAxes+k]   = edge2[k].hi;
+        gram_a[k]           = edge1_q[k].hi;
+        gram_b[k]           = edge2[k].hi;
+      end
+    end
+
+    krl_fp_sop #(
+        .NumTerms(GramTerms),
+        .WinW    (CrossWinW),
+        .Latency (SopLat)
+    ) u_half_d (
+        .clk_i(clk_i),
+        .a_i  (gram_a),
+        .b_i  (gram_b),
+        .neg_i(9'b000_000_111),
+        .res_o(half_d)
+    );
+
+    // Reciprocal back to FP32. A zero D gives zero, so the curvature term vanishes.
+    fp32_t rcp_fp;
+    logic signed [SfuExpW:0] rcp_exp;
+
+    assign rcp_exp = (SfuExpW + 1)'(sfu_rsp_i[LaneRcp].exp) + (SfuExpW + 1)'(Bias);
+
+    always_comb begin
+      if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf || rcp_exp <= 0) begin
+        rcp_fp = '0;
+      end else if (rcp_exp >= (SfuExpW + 1)'(2 ** ExpW - 1)) begin
+        rcp_fp = FpMaxFinite;
+      end else begin
+        rcp_fp = {
+          1'b0,
+          rcp_exp[ExpW-1:0],
+          sfu_rsp_i[LaneRcp].mant[LogFracW-1:0],
+          {(FracW - LogFracW) {1'b0}}
+        };
+      end
+    end
+
+    // F = w_hit / (D / 2) = 2 w_hit / D
+    fp32_t f_res, f_hold;
+
+    krl_fp_sop #(
+        .NumTerms(MulTerms),
+        .WinW    (MulWinW),
+        .Latency (SopLat)
+    ) u_f (
+        .clk_i(clk_i),
+        .a_i  ({whit_q[WhitFSlot], 32'h0}),
+        .b_i  ({rcp_fp, 32'h0}),
+        .neg_i('0),
+        .res_o(f_res)
+    );
+
+    // q line, then F * q1 on even cycles and F * q2 on odd cycles
+    fp32_t [Q2Slot:0][1:0][NumAxes-1:0] q_line_q;
+    fp32_t [NumAxes-1:0] fq_res, fq1_hold, fq2_hold;
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        q1_hold  <= q_res;
+        fq2_hold <= fq_res;
+      end else begin
+        q_line_q <= {q_line_q[Q2Slot-1:0], {q1_hold, q_res}};
+        f_hold   <= f_res;
+        fq1_hold <= fq_res;
+      end
+    end
+
+    for (genvar k = 0; k < NumAxes; k++) begin : g_fq
+      krl_fp_sop #(
+          .NumTerms(MulTerms),
+          .WinW    (MulWinW),
+          .Latency (SopLat)
+      ) u_fq (
+          .clk_i(clk_i),
+          .a_i  ({phase_i ? f_hold : f_res, 32'h0}),
+          .b_i  ({phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k], 32'h0}),
+          .neg_i('0),
+          .res_o(fq_res[k])
+      );
+    end
+
+    assign curv_q1  = fq1_hold;
+    assign curv_q2  = fq2_hold;
+    assign curv_dir = dir_q[DirOutSlot];
+
+    always_comb begin
+      sfu_req_o[LaneRcp] = '0;
+      sfu_req_o[LaneRcp].valid = valid_q[RcpCycle];
+      sfu_req_o[LaneRcp].op = KrlSfuRcp;
+      sfu_req_o[LaneRcp].operand = half_d;
+    end
+
+`ifndef SYNTHESIS
+    rcp_due_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[FCycle] |-> sfu_rsp_i[LaneRcp].valid);
+    rcp_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[RcpCycle] |-> phase_i);
+`endif
+  end else begin : g_no_curv
+    assign curv_q1  = '0;
+    assign curv_q2  = '0;
+    assign curv_dir = '0;
+  end
+
+  // Major-axis weights
+  fp32_t axis_b1, axis_b2;
+
+  if (Cfg.en_aniso) begin : g_aniso
+    localparam int unsigned BOutSlot = slot_for(ScaleCycle, Latency);
+
+    // d.e from the exact edges sees only the in-plane part of d, so a ray close to the normal
+    // keeps its relative accuracy. d.e1, e1.e2 and e2.e2 on odd cycles, d.e2 and e1.e1 on even.
+    pair_t [NumAxes-1:0] gram_edge;
+    fp32_t [2*NumAxes-1:0] dir_edge_a, dir_edge_b;
+    fp32_t [NumAxes-1:0] gram_first, gram_second, gram_third;
+    fp32_t dir_edge, gram_mixed, gram_other;
+
+    always_comb begin
+      gram_edge = phase_i ? edge1_q : edge2;
+      for (int k = 0; k < NumAxes; k++) begin
+        dir_edge_a[NumAxes+k] = dir_q[DirGramSlot][k];
+        dir_edge_a[k]         = dir_q[DirGramSlot][k];
+        dir_edge_b[NumAxes+k] = gram_edge[k].hi;
+        dir_edge_b[k]         = gram_edge[k].lo;
+        gram_first[k]         = edge1_q[k].hi;
+        gram_second[k]        = phase_i ? edge2[k].hi : edge1_q[k].hi;
+        gram_third[k]         = edge2[k].hi;
+      end
+    end
+
+    krl_fp_sop #(
+        .NumTerms(2 * NumAxes),
+        .WinW    (CrossWinW),
+        .Latency (SopLat)
+    ) u_dir_edge (
+        .clk_i(clk_i),
+        .a_i  (dir_edge_a),
+        .b_i  (dir_edge_b),
+        .neg_i('0),
+        .res_o(dir_edge)
+    );
+
+    krl_fp_sop #(
+        .NumTerms(DotTerms),
+        .WinW    (DotWinW),
+        .Latency (SopLat)
+    ) u_gram_mixed (
+        .clk_i(clk_i),
+        .a_i  (gram_first),
+        .b_i  (gram_second),
+        .neg_i('0),
+        .res_o(gram_mixed)
+    );
+
+    krl_fp_sop #(
+        .NumTerms(DotTerms),
+        .WinW    (DotWinW),
+        .Latency (SopLat)
+    ) u_gram_other (
+        .clk_i(clk_i),
+        .a_i  (gram_third),
+        .b_i  (gram_third),
+        .neg_i('0),
+        .res_o(gram_other)
+    );
+
+    fp32_t de1_hold, g12_hold, g22_hold, de2_hold, g11_hold;
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        de1_hold <= dir_edge;
+        g12_hold <= gram_mixed;
+        g22_hold <= gram_other;
+      end else begin
+        de2_hold <= dir_edge;
+        g11_hold <= gram_mixed;
+      end
+    end
+
+    // B1 = (d.e1)(e2.e2) - (d.e2)(e1.e2) on even cycles, B2 = (d.e2)(e1.e1) - (d.e1)(e1.e2) on odd
+    fp32_t b_res, b1_hold, b2_hold;
+
+    krl_fp_sop #(
+        .NumTerms(MulTerms),
+        .WinW    (MulWinW),
+        .Latency (SopLat)
+    ) u_b (
+        .clk_i(clk_i),
+        .a_i  (phase_i ? {de2_hold, de1_hold} : {de1_hold, dir_edge}),
+        .b_i  (phase_i ? {g11_hold, g12_hold} : {g22_hold, g12_hold}),
+        .neg_i(2'b01),
+        .res_o(b_res)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        b2_hold <= b_res;
+      end else begin
+        b1_hold <= b_res;
+      end
+    end
+
+    // Scale both weights so that the larger lies in [1, 2); the ratio is all that matters.
+    logic [ExpW-1:0] b_exp_max;
+    fp32_t b1_scaled, b2_scaled;
+
+    function automatic fp32_t rescale(fp32_t value, logic [ExpW-1:0] exp_max);
+      logic signed [ExpW+1:0] exp_new;
+      exp_new = (ExpW + 2)'(value[MagW-1:FracW]) - (ExpW + 2)'(exp_max) + (ExpW + 2)'(Bias);
+      if (value[MagW-1:FracW] == '0 || exp_new <= 0) begin
+        return {value[Fp32W-1], {(Fp32W - 1) {1'b0}}};
+      end
+      return {value[Fp32W-1], exp_new[ExpW-1:0], value[FracW-1:0]};
+    endfunction
+
+    always_comb begin
+      b_exp_max = (b1_hold[MagW-1:FracW] > b2_hold[MagW-1:FracW]) ? b1_hold[MagW-1:FracW] :
+          b2_hold[MagW-1:FracW];
+      b1_scaled = rescale(b1_hold, b_exp_max);
+      b2_scaled = rescale(b2_hold, b_exp_max);
+    end
+
+    fp32_t [BOutSlot:0][1:0] b_line_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!phase_i) begin
+        for (int m = BOutSlot; m > 0; m--) begin
+          b_line_q[m] <= b_line_q[m-1];
+        end
+        b_line_q[0] <= {b1_scaled, b2_scaled};
+      end
+    end
+
+    assign axis_b1 = b_line_q[BOutSlot][1];
+    assign axis_b2 = b_line_q[BOutSlot][0];
+  end else begin : g_no_aniso
+    assign axis_b1 = '0;
+    assign axis_b2 = '0;
+  end
+
   // Cone table row
   always_comb begin
-    out_o         = '0;
-    out_o.w_hit   = whit_q[WhitOutSlot];
-    out_o.gamma   = ctx_q[CtxSlot].gamma;
-    out_o.log_w   = sfu_rsp_i[0].log2;
-    out_o.log_cd  = log_cd_q;
-    out_o.log_cc  = sfu_rsp_i[1].log2;
-    out_o.log_dd  = log_dd_q;
-    out_o.w_zero  = sfu_rsp_i[0].is_zero;
-    out_o.cd_zero = cd_zero_q;
-    out_o.cc_zero = sfu_rsp_i[1].is_zero;
+    out_o          = base_out;
+    out_o.w_hit    = whit_q[WhitOutSlot];
+    out_o.gamma    = ctx_q[CtxSlot].gamma;
+    out_o.curv_q1  = curv_q1;
+    out_o.curv_q2  = curv_q2;
+    out_o.curv_dir = curv_dir;
+    out_o.axis_b1  = axis_b1;
+    out_o.axis_b2  = axis_b2;
   end
 
   assign out_valid_o = valid_q[Latency];

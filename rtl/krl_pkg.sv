@@ -178,15 +178,22 @@ package krl_pkg;
 
   // Position-phase results, one cone table row
   typedef struct packed {
-    fp32_t    w_hit;
-    fp32_t    gamma;
-    krl_log_t log_w;
-    krl_log_t log_cd;
-    krl_log_t log_cc;
-    krl_log_t log_dd;
-    logic     w_zero;
-    logic     cd_zero;
-    logic     cc_zero;
+    fp32_t       w_hit;
+    fp32_t       gamma;
+    krl_log_t    log_w;
+    krl_log_t    log_cd;
+    krl_log_t    log_cc;
+    krl_log_t    log_dd;
+    logic        w_zero;
+    logic        cd_zero;
+    logic        cc_zero;
+    // Curvature: q1 and q2 scaled by 2 * w_hit / D, and the direction
+    fp32_t [2:0] curv_q1;
+    fp32_t [2:0] curv_q2;
+    fp32_t [2:0] curv_dir;
+    // Anisotropic footprint: barycentric weights of the projected direction
+    fp32_t       axis_b1;
+    fp32_t       axis_b2;
   } krl_cone_entry_t;
 
   // Per-hit state handed to the attribute phase at dispatch
@@ -206,12 +213,15 @@ package krl_pkg;
   } krl_attr_in_t;
 
   typedef struct packed {
-    krl_disp_info_t  info;
-    krl_cone_entry_t cone;
-    krl_log_t        log_auv;
-    logic            auv_zero;
-    krl_log_t        log_wh;
-    logic            record_err;
+    krl_disp_info_t   info;
+    krl_cone_entry_t  cone;
+    krl_log_t         log_auv;
+    logic             auv_zero;
+    krl_log_t         log_wh;
+    logic             record_err;
+    fp32_t            gamma_out;
+    logic [AxisW-1:0] axis_u;
+    logic [AxisW-1:0] axis_v;
   } krl_attr_out_t;
 
   // Finished hit result, one reorder-buffer row

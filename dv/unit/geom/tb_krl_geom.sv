@@ -668,6 +668,7 @@ module tb_krl_geom;
     dd_t du1, dv1, du2, dv2, auv;
     real area, err;
     bit record_err;
+    krl_cone_entry_t expected_cone;
     auv_got = auv_seen.pop_front();
     area_got = area_seen.pop_front();
     record_err = 1'b0;
@@ -678,7 +679,13 @@ module tb_krl_geom;
       end
     end
     if (attr_out.info != item.in.info) fail("info passthrough");
-    if (attr_out.cone != item.in.cone) fail("cone passthrough");
+    expected_cone = item.in.cone;
+    expected_cone.curv_q1 = '0;
+    expected_cone.curv_q2 = '0;
+    expected_cone.curv_dir = '0;
+    expected_cone.axis_b1 = '0;
+    expected_cone.axis_b2 = '0;
+    if (attr_out.cone != expected_cone) fail("cone passthrough");
     if (attr_out.record_err != record_err) fail("record_err");
     area = real'(32'(item.in.desc.width_m1) + 1) * real'(32'(item.in.desc.height_m1) + 1);
     if (area_got != real_to_fp(area)) fail($sformatf("W*H %h for %f", area_got, area));

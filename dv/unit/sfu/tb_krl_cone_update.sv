@@ -1,8 +1,21 @@
-// Cone update unit testbench against a real-arithmetic model of the λ rules
+// Cone update unit testbench against a real-arithmetic model of the λ rules, in the
+// base build and in the build with the anisotropic footprint and the curvature term
 module tb_krl_cone_update;
   import krl_pkg::*;
 
   localparam krl_cfg_t TbCfg = KrlCfgDefault;
+  localparam krl_cfg_t FeatCfg = '{
+      num_tags: 128,
+      num_warps: 32,
+      num_attr_ids: 16,
+      num_desc_entries: 64,
+      num_groups: 64,
+      num_levels: 16,
+      en_aniso: 1'b1,
+      en_curvature: 1'b1,
+      en_gate: 1'b0
+  };
+  localparam logic [AxisW-1:0] AxisOne = 16'h4000;
   localparam int unsigned TagW = tag_w(TbCfg);
   localparam int unsigned Latency = 3;
   localparam int unsigned HistDepth = 8;
@@ -26,6 +39,11 @@ module tb_krl_cone_update;
     CovSaturated,
     CovSecondary,
     CovHalfTie,
+    CovMinorLimited,
+    CovMinorAtNdClamp,
+    CovMinorBelowMin,
+    CovMinorAboveMax,
+    CovMinorRaw,
     NumCov
   } cov_e;
 
@@ -37,6 +55,9 @@ module tb_krl_cone_update;
   logic out_valid;
   logic [TagW-1:0] out_tag;
   krl_result_t out;
+  logic feat_valid;
+  logic [TagW-1:0] feat_tag;
+  krl_result_t feat_out;
 
   krl_cone_update #(
       .Cfg(TbCfg)
@@ -51,12 +72,26 @@ module tb_krl_cone_update;
       .out_o      (out)
   );
 
+  krl_cone_update #(
+      .Cfg(FeatCfg)
+  ) dut_feat (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_i       (in),
+      .regs_i     (regs),
+      .out_valid_o(feat_valid),
+      .out_tag_o  (feat_tag),
+      .out_o      (feat_out)
+  );
+
   always #1 clk = ~clk;
 
   typedef struct {
     logic valid;
     logic [TagW-1:0] tag;
     krl_result_t result;
+    krl_result_t feat;
   } expect_t;
 
   expect_t hist[HistDepth];
@@ -81,6 +116,65 @@ module tb_krl_cone_update;
   endfunction
 
   // Reference model of the rules, in real arithmetic
+  // Rounding, saturation and clamp of a level
+  function automatic int finish_lod(real x, krl_lod_regs_t r, bit count);
+    real rounded;
+    int  lod;
+    rounded = $floor(x * LodScale + 0.5);
+    if (rounded < real'(LodLowest)) lod = LodLowest;
+    else if (rounded > real'(LodHighest)) lod = LodHighest;
+    else lod = int'(rounded);
+    if (count) begin
+      if (lod < int'(r.lod_min)) cov[CovMinorBelowMin]++;
+      else if (lod > int'(r.lod_max)) cov[CovMinorAboveMax]++;
+      else cov[CovMinorRaw]++;
+    end
+    return clamp_lod(lod, r);
+  endfunction
+
+  // With both features: lod_minor, the axis by status and gamma_out from the attribute phase
+  function automatic krl_result_t model_feat(krl_attr_out_t hit, krl_lod_regs_t r);
+    krl_result_t res;
+    real nd, x, minor_nd;
+    int lo, hi;
+    res = model(hit, r);
+    lo  = int'(r.lod_min);
+    hi  = int'(r.lod_max);
+    if (status_is_error(res.status)) begin
+      res.lod_minor = krl_lod_t'(hi);
+      res.axis_u = '0;
+      res.axis_v = '0;
+    end else begin
+      if (res.status == KrlStOk) begin
+        res.axis_u = hit.axis_u;
+        res.axis_v = hit.axis_v;
+      end else begin
+        res.axis_u = AxisOne;
+        res.axis_v = '0;
+      end
+      if (res.status == KrlStOk && !hit.cone.w_zero) begin
+        nd = real'(r.nd_clamp) / LodScale;
+        if (!hit.cone.cd_zero) begin
+          x = log_real(hit.cone.log_cd) - log_real(hit.cone.log_cc) / 2.0 -
+              log_real(hit.cone.log_dd) / 2.0;
+          if (x > nd) nd = x;
+        end
+        x = log_real(hit.cone.log_w) - nd + log_real(hit.log_auv) / 2.0 - log_real(
+            hit.cone.log_cc) / 4.0 + log_real(hit.log_wh) / 2.0 + real'(r.lod_bias) / LodScale;
+        minor_nd = nd > -4.0 ? nd : -4.0;
+        if (nd < -4.0) begin
+          cov[CovMinorLimited]++;
+          if (hit.cone.cd_zero || nd == real'(r.nd_clamp) / LodScale) cov[CovMinorAtNdClamp]++;
+        end
+        res.lod_minor = krl_lod_t'(finish_lod(x + minor_nd, r, 1'b1));
+      end else begin
+        res.lod_minor = res.lod;
+      end
+    end
+    if (!status_is_error(res.status) && hit.info.secondary) res.gamma_out = hit.gamma_out;
+    return res;
+  endfunction
+
   function automatic krl_result_t model(krl_attr_out_t hit, krl_lod_regs_t r);
     krl_result_t res;
     krl_status_e status;
@@ -205,6 +299,9 @@ module tb_krl_cone_update;
     hit.cone.log_dd = random_log();
     hit.log_auv = random_log();
     hit.log_wh = random_log();
+    hit.gamma_out = $urandom();
+    hit.axis_u = 16'($urandom());
+    hit.axis_v = 16'($urandom());
     // Some sums land exactly on a rounding half
     if (one_in(8)) begin
       hit.cone.log_w[LogFracW-LodFracW-1:0] = '0;
@@ -243,6 +340,28 @@ module tb_krl_cone_update;
     slot = cycle % HistDepth;
     old_slot = (cycle + HistDepth - Latency) % HistDepth;
     e = hist[old_slot];
+    if (feat_valid !== e.valid) begin
+      fail($sformatf("feature build out_valid %b, expected %b", feat_valid, e.valid));
+    end else if (e.valid) begin
+      if (feat_tag !== e.tag) fail("feature build tag");
+      if (feat_out !== e.feat) begin
+        fail($sformatf(
+             "feature build: status %0h lod %0d minor %0d axis %h %h g %h, expected %0h %0d %0d %h %h %h",
+             feat_out.status,
+             int'(feat_out.lod),
+             int'(feat_out.lod_minor),
+             feat_out.axis_u,
+             feat_out.axis_v,
+             feat_out.gamma_out,
+             e.feat.status,
+             int'(e.feat.lod),
+             int'(e.feat.lod_minor),
+             e.feat.axis_u,
+             e.feat.axis_v,
+             e.feat.gamma_out
+             ));
+      end
+    end
     if (out_valid !== e.valid) begin
       fail($sformatf("out_valid %b, expected %b", out_valid, e.valid));
     end else if (e.valid) begin
@@ -271,8 +390,10 @@ module tb_krl_cone_update;
     e.valid = valid;
     e.tag = hit.info.tag[TagW-1:0];
     e.result = '0;
+    e.feat = '0;
     if (valid) begin
       e.result = model(hit, regs);
+      e.feat   = model_feat(hit, regs);
       status_seen[int'(e.result.status)]++;
     end
     hist[slot] = e;
@@ -280,7 +401,9 @@ module tb_krl_cone_update;
   endtask
 
   task automatic clear_history();
-    for (int unsigned k = 0; k < HistDepth; k++) hist[k] = '{valid: 1'b0, tag: '0, result: '0};
+    for (int unsigned k = 0; k < HistDepth; k++) begin
+      hist[k] = '{valid: 1'b0, tag: '0, result: '0, feat: '0};
+    end
   endtask
 
   task automatic random_traffic(int unsigned hits);
@@ -299,7 +422,7 @@ module tb_krl_cone_update;
     in_valid = 1'b0;
     clear_history();
     repeat (3) @(negedge clk);
-    if (out_valid !== 1'b0) fail("out_valid in reset");
+    if (out_valid !== 1'b0 || feat_valid !== 1'b0) fail("out_valid in reset");
     rst_n = 1'b1;
     random_traffic(20);
   endtask

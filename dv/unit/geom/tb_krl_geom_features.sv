@@ -1,0 +1,666 @@
+// Curvature term and major axis through both geometry phases and the cone update
+module tb_krl_geom_features #(
+    parameter bit EnAniso = 1'b1,
+    parameter bit EnCurv = 1'b1,
+    parameter int unsigned NumHits = 20000
+);
+  import krl_pkg::*;
+  import krl_geom_ref_pkg::*;
+
+  localparam krl_cfg_t Cfg = '{
+      num_tags: 128,
+      num_warps: 32,
+      num_attr_ids: 16,
+      num_desc_entries: 64,
+      num_groups: 64,
+      num_levels: 16,
+      en_aniso: EnAniso,
+      en_curvature: EnCurv,
+      en_gate: 1'b0
+  };
+  localparam int unsigned TagW = tag_w(Cfg);
+  localparam int unsigned PosLanes = sfu_pos_lanes(Cfg);
+  localparam int unsigned AttrLanes = sfu_attr_lanes(Cfg);
+  localparam int unsigned Seed = 11;
+  localparam real AxisScale = 16384.0;
+  localparam real AxisTol = 1.0 / 1024.0;
+  localparam real OctMax = 32767.0;
+  // Fixed latencies: position phase, and attribute phase plus cone update
+  localparam int unsigned PosLatency = EnCurv ? 32 : 26;
+  localparam int unsigned AttrConeLatency = (EnCurv ? 25 : 17) + 3;
+
+  // Scenes
+  typedef enum int {
+    SphereOutside,
+    SphereInside,
+    FlatMirror,
+    FlatEqual,
+    RandomNormals,
+    ZeroD,
+    StraightOn,
+    AxisRandom,
+    NearNormal,
+    NearEqual,
+    NumKinds
+  } kind_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic phase_q;
+  longint unsigned cycle = 0;
+  int errors = 0;
+  bit drive_en = 1'b0;
+
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_q <= 1'b0;
+    else phase_q <= ~phase_q;
+  end
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Design: position phase, attribute phase and cone update with real SFU lanes
+
+  logic pos_valid;
+  logic [TagW-1:0] pos_tag;
+  krl_pos_in_t pos_in;
+  krl_sfu_req_t [PosLanes-1:0] pos_sfu_req;
+  krl_sfu_rsp_t [PosLanes-1:0] pos_sfu_rsp;
+  logic pos_out_valid;
+  logic [TagW-1:0] pos_out_tag;
+  krl_cone_entry_t pos_out;
+
+  logic attr_valid;
+  krl_attr_in_t attr_in;
+  krl_sfu_req_t [AttrLanes-1:0] attr_sfu_req;
+  krl_sfu_rsp_t [AttrLanes-1:0] attr_sfu_rsp;
+  logic attr_out_valid;
+  krl_attr_out_t attr_out;
+
+  krl_lod_regs_t regs;
+  logic res_valid;
+  logic [TagW-1:0] res_tag;
+  krl_result_t res;
+
+  krl_geom_pos #(
+      .Cfg(Cfg)
+  ) u_pos (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .phase_i    (phase_q),
+      .in_valid_i (pos_valid),
+      .in_tag_i   (pos_tag),
+      .in_i       (pos_in),
+      .sfu_req_o  (pos_sfu_req),
+      .sfu_rsp_i  (pos_sfu_rsp),
+      .out_valid_o(pos_out_valid),
+      .out_tag_o  (pos_out_tag),
+      .out_o      (pos_out)
+  );
+
+  for (genvar l = 0; l < PosLanes; l++) begin : g_pos_lane
+    krl_sfu_lane u_lane (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (pos_sfu_req[l]),
+        .rsp_o (pos_sfu_rsp[l])
+    );
+  end
+
+  krl_geom_attr #(
+      .Cfg(Cfg)
+  ) u_attr (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .phase_i    (phase_q),
+      .in_valid_i (attr_valid),
+      .in_i       (attr_in),
+      .sfu_req_o  (attr_sfu_req),
+      .sfu_rsp_i  (attr_sfu_rsp),
+      .out_valid_o(attr_out_valid),
+      .out_o      (attr_out)
+  );
+
+  for (genvar l = 0; l < AttrLanes; l++) begin : g_attr_lane
+    krl_sfu_lane u_lane (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (attr_sfu_req[l]),
+        .rsp_o (attr_sfu_rsp[l])
+    );
+  end
+
+  krl_cone_update #(
+      .Cfg(Cfg)
+  ) u_cone (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (attr_out_valid),
+      .in_i       (attr_out),
+      .regs_i     (regs),
+      .out_valid_o(res_valid),
+      .out_tag_o  (res_tag),
+      .out_o      (res)
+  );
+
+  assign regs = '{
+          lod_bias: LodBiasReset,
+          lod_min: LodMinReset,
+          lod_max: LodMaxReset,
+          nd_clamp: NdClampReset
+      };
+
+  //--------------------------------------------------------------------------
+  // Hits
+
+  typedef struct {
+    krl_pos_in_t     pos;
+    krl_record_t     rec;
+    krl_desc_t       desc;
+    logic            secondary;
+    krl_status_e     status_in;
+    kind_e           kind;
+    real             radius;
+    logic [TagW-1:0] tag;
+    krl_cone_entry_t cone;
+    longint unsigned cycle;
+  } hit_t;
+
+  typedef real vec_t[3];
+
+  function automatic real rand_unit();
+    return (real'($urandom_range(0, 2000000)) / 1000000.0) - 1.0;
+  endfunction
+
+  function automatic real pow2(int e);
+    return $pow(2.0, real'(e));
+  endfunction
+
+  function automatic real dot(vec_t a, vec_t b);
+    return a[0] * b[0] + a[1] * b[1] + a[2] * b[2];
+  endfunction
+
+  function automatic vec_t cross3(vec_t a, vec_t b);
+    vec_t r;
+    r[0] = a[1] * b[2] - a[2] * b[1];
+    r[1] = a[2] * b[0] - a[0] * b[2];
+    r[2] = a[0] * b[1] - a[1] * b[0];
+    return r;
+  endfunction
+
+  function automatic vec_t scale(vec_t a, real s);
+    vec_t r;
+    foreach (r[k]) r[k] = a[k] * s;
+    return r;
+  endfunction
+
+  function automatic vec_t add(vec_t a, vec_t b);
+    vec_t r;
+    foreach (r[k]) r[k] = a[k] + b[k];
+    return r;
+  endfunction
+
+  function automatic vec_t sub(vec_t a, vec_t b);
+    vec_t r;
+    foreach (r[k]) r[k] = a[k] - b[k];
+    return r;
+  endfunction
+
+  function automatic real norm(vec_t a);
+    return $sqrt(dot(a, a));
+  endfunction
+
+  function automatic vec_t unit(vec_t a);
+    return scale(a, 1.0 / norm(a));
+  endfunction
+
+  function automatic vec_t rand_dir();
+    vec_t v;
+    do begin
+      foreach (v[k]) v[k] = rand_unit();
+    end while (norm(
+        v
+    ) < 0.1 || norm(
+        v
+    ) > 1.0);
+    return unit(v);
+  endfunction
+
+  // A unit vector at right angles to u
+  function automatic vec_t tangent(vec_t u);
+    vec_t t;
+    t = cross3(u, rand_dir());
+    return unit(t);
+  endfunction
+
+  function automatic logic [15:0] snorm(real v);
+    real c;
+    c = v > 1.0 ? 1.0 : (v < -1.0 ? -1.0 : v);
+    c = c * OctMax;
+    return 16'($rtoi(c + (c < 0.0 ? -0.5 : 0.5)));
+  endfunction
+
+  // Octahedral encoding of a direction, y in the upper half
+  function automatic logic [31:0] oct_encode(vec_t n);
+    real l1, px, py, ex, ey;
+    l1 = abs_real(n[0]) + abs_real(n[1]) + abs_real(n[2]);
+    px = n[0] / l1;
+    py = n[1] / l1;
+    if (n[2] < 0.0) begin
+      ex = (1.0 - abs_real(py)) * (px >= 0.0 ? 1.0 : -1.0);
+      ey = (1.0 - abs_real(px)) * (py >= 0.0 ? 1.0 : -1.0);
+    end else begin
+      ex = px;
+      ey = py;
+    end
+    return {snorm(ey), snorm(ex)};
+  endfunction
+
+  // Decoded and normalized normal, as the specification states
+  function automatic vec_t oct_decode(logic [31:0] enc);
+    real fx, fy;
+    vec_t n;
+    fx = real'($signed(enc[15:0])) / OctMax;
+    fy = real'($signed(enc[31:16])) / OctMax;
+    if (fx < -1.0) fx = -1.0;
+    if (fy < -1.0) fy = -1.0;
+    n[0] = fx;
+    n[1] = fy;
+    n[2] = 1.0 - abs_real(fx) - abs_real(fy);
+    if (n[2] < 0.0) begin
+      n[0] = (1.0 - abs_real(fy)) * (fx >= 0.0 ? 1.0 : -1.0);
+      n[1] = (1.0 - abs_real(fx)) * (fy >= 0.0 ? 1.0 : -1.0);
+    end
+    return unit(n);
+  endfunction
+
+  function automatic fp32_t [2:0] to_fp_vec(vec_t v);
+    fp32_t [2:0] r;
+    foreach (v[k]) r[k] = real_to_fp(v[k]);
+    return r;
+  endfunction
+
+  function automatic fp32_t [2:0][1:0] random_uv();
+    fp32_t [2:0][1:0] uv;
+    real scale_uv, offset;
+    offset   = ($urandom_range(0, 3) == 0) ? 0.0 : pow2($urandom_range(0, 8));
+    scale_uv = pow2(-int'($urandom_range(0, 12)));
+    for (int k = 0; k < 3; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        uv[k][j] = real_to_fp(offset + scale_uv * rand_unit());
+      end
+    end
+    return uv;
+  endfunction
+
+  function automatic hit_t gen_hit(kind_e kind);
+    hit_t h;
+    vec_t center, u, t1, t2, dirs[3], p[3], d, e1, e2, c;
+    real radius, spread, s;
+    h.kind = kind;
+    h.radius = 0.0;
+    h.rec = '0;
+    h.desc = '{height_m1: 16'd255, width_m1: 16'd511};
+    h.secondary = ($urandom_range(0, 15) != 0);
+    h.status_in = KrlStOk;
+    if ($urandom_range(0, 31) == 0) h.status_in = KrlStErrFetch;
+    h.pos.w = real_to_fp(pow2(-int'($urandom_range(0, 20))) * (1.0 + 0.5 * rand_unit()));
+    h.pos.gamma = real_to_fp(pow2(-int'($urandom_range(2, 12))) * (1.0 + 0.5 * rand_unit()));
+    h.pos.t = real_to_fp(real'($urandom_range(1, 1000)) / 8.0);
+    if ($urandom_range(0, 7) == 0) h.pos.gamma[31] = 1'b1;
+    h.rec.uv = random_uv();
+    case (kind)
+      SphereOutside, SphereInside: begin
+        radius   = pow2(int'($urandom_range(0, 16)) - 6);
+        h.radius = radius;
+        foreach (center[k]) begin
+          center[k] = ($urandom_range(0, 2) == 0) ? 0.0 :
+              radius * pow2($urandom_range(0, 8)) * rand_unit();
+        end
+        u = rand_dir();
+        t1 = tangent(u);
+        t2 = cross3(u, t1);
+        spread = pow2(-int'($urandom_range(2, 9)));
+        dirs[0] = unit(add(u, scale(add(scale(t1, -0.6), scale(t2, -0.4)), spread)));
+        dirs[1] = unit(add(u, scale(add(scale(t1, 0.7), scale(t2, -0.3)), spread)));
+        dirs[2] = unit(add(u, scale(add(scale(t1, 0.1), scale(t2, 0.8)), spread)));
+        for (int k = 0; k < 3; k++) begin
+          p[k] = add(center, scale(dirs[k], radius));
+          h.pos.pos[k] = to_fp_vec(p[k]);
+          h.rec.nrm[k] = oct_encode(dirs[k]);
+        end
+        // Outside: the ray runs against the normals. Inside: with them.
+        d = add(scale(u, kind == SphereOutside ? -1.0 : 1.0), scale(tangent(u), 0.5 * rand_unit()));
+        h.pos.dir = to_fp_vec(d);
+      end
+      FlatMirror: begin
+        s = pow2(-6) + pow2(-14);
+        h.pos.pos[0] = to_fp_vec('{1000.0, 0.0, 0.0});
+        h.pos.pos[1] = to_fp_vec('{1000.0 + s, s, 0.0});
+        h.pos.pos[2] = to_fp_vec('{1000.0, 0.0, pow2(-6)});
+        h.rec.nrm[0] = oct_encode(rand_dir());
+        h.rec.nrm[1] = h.rec.nrm[0];
+        h.rec.nrm[2] = h.rec.nrm[0];
+        h.pos.dir = to_fp_vec(rand_dir());
+      end
+      FlatEqual, RandomNormals, AxisRandom, NearNormal, NearEqual, ZeroD, StraightOn: begin
+        foreach (center[k]) center[k] = pow2($urandom_range(0, 12)) * rand_unit();
+        s  = pow2(int'($urandom_range(0, 16)) - 10);
+        e1 = scale(rand_dir(), s);
+        e2 = scale(rand_dir(), s * (0.25 + real'($urandom_range(0, 100)) / 100.0));
+        if (kind == StraightOn) begin
+          // Triangle in a coordinate plane, ray along its normal
+          e1[2] = 0.0;
+          e2[2] = 0.0;
+          center[2] = real'(int'(center[2]));
+        end
+        p[0] = center;
+        p[1] = add(center, e1);
+        p[2] = add(center, e2);
+        if (kind == ZeroD) begin
+          p[1] = p[0];
+          p[2] = p[0];
+        end
+        for (int k = 0; k < 3; k++) h.pos.pos[k] = to_fp_vec(p[k]);
+        h.rec.nrm[0] = oct_encode(rand_dir());
+        if (kind == FlatEqual) begin
+          h.rec.nrm[1] = h.rec.nrm[0];
+          h.rec.nrm[2] = h.rec.nrm[0];
+        end else if (kind == NearEqual) begin
+          // Normals a few code steps apart and tilted against the face
+          for (int k = 1; k < 3; k++) begin
+            h.rec.nrm[k] = h.rec.nrm[0];
+            h.rec.nrm[k][15:0] = h.rec.nrm[0][15:0] + 16'($urandom_range(0, 8)) - 16'd4;
+            h.rec.nrm[k][31:16] = h.rec.nrm[0][31:16] + 16'($urandom_range(0, 8)) - 16'd4;
+          end
+        end else begin
+          h.rec.nrm[1] = oct_encode(rand_dir());
+          h.rec.nrm[2] = oct_encode(rand_dir());
+        end
+        d = rand_dir();
+        c = unit(cross3(e1, e2));
+        if (kind == StraightOn) d = '{0.0, 0.0, ($urandom_range(0, 1) == 0) ? 1.0 : -1.0};
+        // Close to the normal, just outside the tolerance limit on the projection
+        if (kind == NearNormal) d = add(c, scale(tangent(c), pow2(-9) * (1.0 + rand_unit() * 0.5)));
+        h.pos.dir = to_fp_vec(scale(d, pow2(int'($urandom_range(0, 8)) - 4)));
+      end
+      default: ;
+    endcase
+    return h;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Reference model, float64 from the specification
+
+  function automatic vec_t fp_vec(fp32_t [2:0] v);
+    vec_t r;
+    foreach (r[k]) r[k] = fp_to_real(v[k]);
+    return r;
+  endfunction
+
+  function automatic vec_t exact_edge(krl_pos_in_t in, int vertex);
+    vec_t r;
+    dd_t  e;
+    for (int k = 0; k < 3; k++) begin
+      e = two_sum(fp_to_real(in.pos[vertex][k]), -fp_to_real(in.pos[0][k]));
+      r[k] = e.hi + e.lo;
+    end
+    return r;
+  endfunction
+
+  function automatic real uv_edge(krl_record_t rec, int vertex, int coord);
+    dd_t e;
+    e = two_sum(fp_to_real(rec.uv[vertex][coord]), -fp_to_real(rec.uv[0][coord]));
+    return e.hi + e.lo;
+  endfunction
+
+  int checked[NumKinds];
+  int exact_checked = 0;
+  real worst_gamma[NumKinds];
+  real worst_kappa_sphere = 0.0;
+  int kappa_sign_wrong = 0;
+  int axis_checked = 0, axis_unit_checked = 0, axis_straight = 0;
+  real worst_axis = 0.0, worst_unit = 0.0;
+  real worst_axis_kind[NumKinds];
+  int status_seen[16];
+
+  task automatic check_hit(hit_t h, krl_result_t r);
+    vec_t e1, e2, q1, q2, d, n[3], dn1, dn2, sum_n, cvec, dp;
+    real dd, nn, kappa0, kappa, w_hit, gamma, expected, tol, err, big_k;
+    real b1, b2, au, av, alen, got_u, got_v, glen;
+    bit error_status;
+    status_seen[int'(r.status)]++;
+    error_status = status_is_error(r.status);
+    if (h.status_in != KrlStOk && r.status != h.status_in) fail("injected status lost");
+    if (h.status_in == KrlStOk && error_status) fail($sformatf("unexpected status %h", r.status));
+
+    // Outgoing cone
+    gamma = fp_to_real(h.pos.gamma);
+    if (error_status || !h.secondary) begin
+      if (r.gamma_out != '0 || r.w_out != '0) fail("cone not cleared");
+    end else if (!EnCurv || h.rec.nrm[0] == h.rec.nrm[1] && h.rec.nrm[0] == h.rec.nrm[2]) begin
+      exact_checked++;
+      if (r.gamma_out != h.pos.gamma) begin
+        fail($sformatf(
+             "kind %s: gamma_out %h, expected gamma %h exactly",
+             h.kind.name(),
+             r.gamma_out,
+             h.pos.gamma
+             ));
+      end
+    end else begin
+      e1 = exact_edge(h.pos, 1);
+      e2 = exact_edge(h.pos, 2);
+      q1 = sub(scale(e1, 2.0), e2);
+      q2 = sub(scale(e2, 2.0), e1);
+      dd = dot(e1, e1) + dot(e2, e2) + dot(sub(e2, e1), sub(e2, e1));
+      for (int k = 0; k < 3; k++) n[k] = oct_decode(h.rec.nrm[k]);
+      dn1 = sub(n[1], n[0]);
+      dn2 = sub(n[2], n[0]);
+      nn = dot(dn1, q1) + dot(dn2, q2);
+      kappa0 = (dd == 0.0) ? 0.0 : nn / dd;
+      big_k = (dd == 0.0) ? 0.0 : (norm(dn1) * norm(q1) + norm(dn2) * norm(q2)) / dd;
+      sum_n = add(add(n[0], n[1]), n[2]);
+      d = fp_vec(h.pos.dir);
+      kappa = (dot(sum_n, d) > 0.0) ? -kappa0 : kappa0;
+      w_hit = fp_to_real(h.pos.w) + fp_to_real(h.pos.gamma) * fp_to_real(h.pos.t);
+      expected = gamma + 2.0 * kappa * w_hit;
+      tol = pow2(-16) * (abs_real(gamma) + 2.0 * abs_real(w_hit) * big_k) + pow2(-126);
+      err = abs_real(fp_to_real(r.gamma_out) - expected);
+      if (err / tol > worst_gamma[h.kind]) worst_gamma[h.kind] = err / tol;
+      if (err > tol) begin
+        fail($sformatf(
+             "kind %s: gamma_out %e expected %e, error %e over tolerance %e",
+             h.kind.name(),
+             fp_to_real(
+                 r.gamma_out
+             ),
+             expected,
+             err,
+             tol
+             ));
+      end
+      // On a sphere the estimate is 1/R outside and -1/R inside, up to the normal quantization.
+      if (h.kind inside {SphereOutside, SphereInside} && r.status == KrlStOk) begin
+        err = abs_real(kappa * h.radius - (h.kind == SphereOutside ? 1.0 : -1.0));
+        if (err > worst_kappa_sphere && err < 0.5) worst_kappa_sphere = err;
+        if (err >= 0.5) kappa_sign_wrong++;
+      end
+    end
+
+    // Major axis and minor level
+    if (!EnAniso) begin
+      if (r.axis_u != '0 || r.axis_v != '0) fail("axis outside the anisotropic build");
+      if (r.lod_minor != r.lod) fail("lod_minor outside the anisotropic build");
+    end else if (error_status) begin
+      if (r.axis_u != '0 || r.axis_v != '0) fail("axis on an error");
+      if (r.lod_minor != regs.lod_max) fail("lod_minor on an error");
+    end else if (r.status != KrlStOk) begin
+      if (r.axis_u != 16'h4000 || r.axis_v != '0) fail("axis on a degenerate hit");
+      if (r.lod_minor != r.lod) fail("lod_minor on a degenerate hit");
+    end else begin
+      e1 = exact_edge(h.pos, 1);
+      e2 = exact_edge(h.pos, 2);
+      d = fp_vec(h.pos.dir);
+      b1 = dot(d, e1) * dot(e2, e2) - dot(d, e2) * dot(e1, e2);
+      b2 = dot(d, e2) * dot(e1, e1) - dot(d, e1) * dot(e1, e2);
+      au = uv_edge(h.rec, 1, 0) * b1 + uv_edge(h.rec, 2, 0) * b2;
+      av = uv_edge(h.rec, 1, 1) * b1 + uv_edge(h.rec, 2, 1) * b2;
+      alen = $sqrt(au * au + av * av);
+      got_u = real'($signed(r.axis_u)) / AxisScale;
+      got_v = real'($signed(r.axis_v)) / AxisScale;
+      glen = $sqrt(got_u * got_u + got_v * got_v);
+      axis_unit_checked++;
+      err = abs_real(glen - 1.0);
+      if (err > worst_unit) worst_unit = err;
+      if (err > AxisTol) fail($sformatf("axis length %f", glen));
+      cvec = cross3(e1, e2);
+      dp   = sub(d, scale(cvec, dot(d, cvec) / dot(cvec, cvec)));
+      if (h.kind == StraightOn) begin
+        axis_straight++;
+        if (r.axis_u != 16'h4000 || r.axis_v != '0) begin
+          fail($sformatf("straight-on axis %h %h", r.axis_u, r.axis_v));
+        end
+      end else if (norm(dp) >= pow2(-10) * norm(d) && alen > 0.0) begin
+        axis_checked++;
+        err = abs_real(got_u - au / alen);
+        if (abs_real(got_v - av / alen) > err) err = abs_real(got_v - av / alen);
+        if (err > worst_axis) worst_axis = err;
+        if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
+        if (err > AxisTol) begin
+          fail($sformatf(
+               "kind %s: axis (%f, %f) expected (%f, %f)",
+               h.kind.name(),
+               got_u,
+               got_v,
+               au / alen,
+               av / alen
+               ));
+        end
+      end
+      if (int'(r.lod_minor) > int'(r.lod) || int'(r.lod_minor) < int'(r.lod) - 1024) begin
+        fail($sformatf("lod_minor %0d against lod %0d", int'(r.lod_minor), int'(r.lod)));
+      end
+    end
+    checked[h.kind]++;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Traffic
+
+  hit_t pos_sent[$], attr_wait[$], attr_sent[$];
+  int unsigned sent = 0;
+
+  always @(posedge clk) begin
+    hit_t h;
+    if (!rst_n) begin
+      pos_valid  <= 1'b0;
+      attr_valid <= 1'b0;
+      pos_sent.delete();
+      attr_wait.delete();
+      attr_sent.delete();
+    end else begin
+      if (pos_out_valid) begin
+        if (pos_sent.size() == 0) begin
+          fail("unexpected position result");
+        end else begin
+          h = pos_sent.pop_front();
+          if (pos_out_tag != h.tag) fail("position tag");
+          if (cycle - h.cycle != longint'(PosLatency)) fail("position latency");
+          h.cone = pos_out;
+          attr_wait.push_back(h);
+        end
+      end
+      if (res_valid) begin
+        if (attr_sent.size() == 0) begin
+          fail("unexpected result");
+        end else begin
+          h = attr_sent.pop_front();
+          if (res_tag != h.tag) fail("result tag");
+          if (cycle - h.cycle != longint'(AttrConeLatency)) fail("attribute latency");
+          check_hit(h, res);
+        end
+      end
+      pos_valid <= 1'b0;
+      if (drive_en && phase_q && $urandom_range(0, 3) != 0) begin
+        h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
+        h.tag = TagW'(sent);
+        sent++;
+        pos_valid <= 1'b1;
+        pos_in <= h.pos;
+        pos_tag <= h.tag;
+        h.cycle = cycle + 1;
+        pos_sent.push_back(h);
+      end
+      attr_valid <= 1'b0;
+      if (!phase_q && attr_wait.size() != 0) begin
+        h = attr_wait.pop_front();
+        attr_valid <= 1'b1;
+        attr_in.info <= '{
+            tag: TagMaxW'(h.tag),
+            secondary: h.secondary,
+            status: h.status_in,
+            fetch_err: 1'b0,
+            desc_err: 1'b0
+        };
+        attr_in.cone <= h.cone;
+        attr_in.record <= h.rec;
+        attr_in.desc <= h.desc;
+        h.cycle = cycle + 1;
+        attr_sent.push_back(h);
+      end
+    end
+  end
+
+  initial begin
+    void'($urandom(Seed));
+    foreach (checked[k]) begin
+      checked[k] = 0;
+      worst_gamma[k] = 0.0;
+      worst_axis_kind[k] = 0.0;
+    end
+    foreach (status_seen[k]) status_seen[k] = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    drive_en <= 1'b1;
+    // Reset in mid-traffic drops every hit in flight, and traffic resumes at once.
+    wait (sent >= NumHits / 2);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (sent >= NumHits);
+    drive_en <= 1'b0;
+    repeat (80) @(posedge clk);
+
+    $display("build: en_aniso %0d en_curvature %0d", EnAniso, EnCurv);
+    for (int k = 0; k < NumKinds; k++) begin
+      $display("  %-14s %6d hits, worst gamma_out error %.4f of the tolerance, axis %.3f x 2^-10",
+               kind_e'(k), checked[k], worst_gamma[k], worst_axis_kind[k] * 1024.0);
+      if (checked[k] == 0) fail($sformatf("scene %s never checked", kind_e'(k)));
+    end
+    $display("  gamma_out exactly gamma: %0d hits", exact_checked);
+    $display("  sphere curvature: worst |kappa R - (+/-1)| %.4f, %0d with the wrong sign",
+             worst_kappa_sphere, kappa_sign_wrong);
+    $display(
+        "  axis: %0d compared, worst %.6f (%.3f x 2^-10), length worst %.6f over %0d, %0d straight-on",
+        axis_checked, worst_axis, worst_axis * 1024.0, worst_unit, axis_unit_checked,
+        axis_straight);
+    for (int k = 0; k < 16; k++)
+    if (status_seen[k] != 0) $display("  status %h: %0d", k, status_seen[k]);
+    if (EnCurv && kappa_sign_wrong != 0) fail("sphere curvature with the wrong sign");
+    if (EnAniso && (axis_checked == 0 || axis_straight == 0)) fail("axis not checked");
+    if (attr_sent.size() != 0 || pos_sent.size() != 0) fail("results missing at the end");
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

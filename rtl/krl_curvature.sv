@@ -1,0 +1,605 @@
+// Curvature spread term of the attribute phase
+//
+// We decode the three octahedral normals to integer vectors m_k, ask the SFU for
+// s_k = rsqrt(m_k.m_k) and refine each s_k by one Newton step r_k = 1 - m_k.m_k s_k^2,
+// so that s_k (1 + r_k / 2) is good to about 2^-40. With Dj = (mj - m0).qj and
+// Cj = m0.qj the normal differences enter one sum of products as
+// sj Dj + sj Cj - s0 Cj + (rj / 2)(sj Cj) - (r0 / 2)(s0 Cj), which stays accurate
+// relative to the difference even for nearly equal normals. The sign of
+// s0 (m0.d) + s1 (m1.d) + s2 (m2.d) picks one of the two signed sums.
+module krl_curvature
+  import krl_pkg::*;
+#(
+    parameter type sfu_req_t = krl_sfu_req_t,
+    parameter type sfu_rsp_t = krl_sfu_rsp_t,
+    parameter int unsigned Latency = 25,
+    localparam int unsigned NumAxes = 3,
+    localparam int unsigned NumVerts = 3,
+    localparam int unsigned Lanes = 2
+) (
+    input logic clk_i,
+    // The assertions' disable iff samples the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic phase_i,
+
+    input logic                             in_valid_i,
+    input logic  [NumVerts-1:0][2*OctW-1:0] nrm_i,
+    input fp32_t [ NumAxes-1:0]             q1_i,
+    input fp32_t [ NumAxes-1:0]             q2_i,
+    input fp32_t [ NumAxes-1:0]             dir_i,
+    input fp32_t                            gamma_i,
+
+    output sfu_req_t [Lanes-1:0] sfu_req_o,
+    input  sfu_rsp_t [Lanes-1:0] sfu_rsp_i,
+
+    output fp32_t gamma_out_o
+);
+
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned MagW = OctW - 1;
+  localparam int unsigned MagCountW = $clog2(MagW + 1);
+  localparam int unsigned DiffW = OctW + 1;
+  localparam int unsigned DiffMagW = OctW;
+  localparam int unsigned DiffCountW = $clog2(DiffMagW + 1);
+  localparam int unsigned SquareW = 2 * MagW;
+  localparam int unsigned NormW = SquareW;
+  localparam int unsigned NormLowW = NormW - FracW - 1;
+  localparam int unsigned MagFieldW = ExpW + FracW;
+  localparam int unsigned Bias = 127;
+  localparam fp32_t FpOne = 32'h3f80_0000;
+  localparam int unsigned RootW = SfuMantW;
+  localparam int unsigned RootSqW = 2 * RootW;
+  localparam int unsigned RootLowW = RootSqW - FracW - 1;
+  localparam int unsigned ExpCalcW = SfuExpW + 2;
+  localparam int unsigned DotTerms = NumAxes;
+  localparam int unsigned DotWinW = 64;
+  localparam int unsigned MulTerms = 2;
+  localparam int unsigned MulWinW = 56;
+  localparam int unsigned NewtonTerms = 5;
+  localparam int unsigned NewtonWinW = 96;
+  localparam int unsigned SumTerms = 11;
+  localparam int unsigned SumWinW = 96;
+  localparam int unsigned NumDots = 4;
+  localparam int unsigned LaneA = 0;
+  localparam int unsigned LaneB = 1;
+
+  // Schedule in cycles after the hit is presented
+  localparam int unsigned DecodeLat = 2;
+  localparam int unsigned SopLat = 6;
+  localparam int unsigned ConvCycle = DecodeLat;
+  localparam int unsigned QDotCycle = ConvCycle + 1;
+  localparam int unsigned DiffDotCycle = QDotCycle + 1;
+  localparam int unsigned PackCycle = ConvCycle + 2;
+  localparam int unsigned RsqrtCycle = PackCycle + 1;
+  localparam int unsigned Root0Cycle = RsqrtCycle + SfuLat;
+  localparam int unsigned Root12Cycle = Root0Cycle + 1;
+  localparam int unsigned Newton0Cycle = Root0Cycle + 2;
+  localparam int unsigned SumCycle = Newton0Cycle + 1 + SopLat;
+  localparam int unsigned Stages = SumCycle + SopLat;
+
+  // The instance states the latency that its schedule expects.
+  if (Latency != Stages) begin : g_bad_latency
+    $error("krl_curvature has a fixed latency of 25 cycles");
+  end
+
+  // Delay lines shift every other cycle. Slot m of a line whose first register
+  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
+  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
+    return (read_cycle - load_cycle - 1) / 2;
+  endfunction
+
+  localparam int unsigned EarlySlot = slot_for(0, DiffDotCycle);
+  localparam int unsigned GammaSumSlot = slot_for(0, SumCycle);
+  localparam int unsigned GammaOutSlot = slot_for(0, Latency);
+  localparam int unsigned LengthSlot = slot_for(PackCycle + 1, Newton0Cycle + 1);
+  localparam int unsigned TermSlot = slot_for(Root12Cycle, SumCycle);
+  localparam int unsigned ScaledCycle = Root12Cycle + SopLat;
+  localparam int unsigned FacingSlot = slot_for(ScaledCycle, Latency);
+
+  typedef logic signed [ExpCalcW-1:0] exp_calc_t;
+
+  typedef struct packed {
+    fp32_t [NumAxes-1:0] q1;
+    fp32_t [NumAxes-1:0] q2;
+    fp32_t [NumAxes-1:0] dir;
+  } early_t;
+
+  typedef struct packed {
+    fp32_t gamma;
+    logic  equal;
+  } late_t;
+
+  typedef struct packed {
+    fp32_t hi;
+    fp32_t lo;
+  } split_t;
+
+  // Operands of the final sum that are ready when s1 and s2 arrive
+  typedef struct packed {
+    fp32_t [NumVerts-1:0] root;
+    fp32_t [1:0]          diff_dot;
+    fp32_t [1:0]          base_dot;
+  } term_t;
+
+  // Integer to FP32, for values whose leading one is known to lie within Width bits
+  function automatic fp32_t int_to_fp(logic [31:0] value, int unsigned count, exp_calc_t weight);
+    logic [FracW-1:0] fraction;
+    logic [ ExpW-1:0] exponent;
+    if (value == '0) begin
+      return '0;
+    end
+    fraction = FracW'((value << (32 - 1 - count)) >> (32 - 1 - FracW));
+    exponent = ExpW'(weight + exp_calc_t'(count) + exp_calc_t'(Bias));
+    return {1'b0, exponent, fraction};
+  endfunction
+
+  function automatic int unsigned lead_index(logic [31:0] value);
+    int unsigned index;
+    index = 0;
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) begin
+        index = i;
+      end
+    end
+    return index;
+  endfunction
+
+  logic [Latency:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], in_valid_i};
+    end
+  end
+
+  // Context lines
+  early_t [EarlySlot:0] early_q;
+  late_t [GammaOutSlot:0] late_q;
+  late_t late_in;
+
+  // Equal encodings give gamma exactly, whatever the rounding of the sum.
+  assign late_in.gamma = gamma_i;
+  assign late_in.equal = nrm_i[0] == nrm_i[1] && nrm_i[0] == nrm_i[2];
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      early_q <= {early_q[EarlySlot-1:0], early_t'{q1: q1_i, q2: q2_i, dir: dir_i}};
+      late_q  <= {late_q[GammaOutSlot-1:0], late_in};
+    end
+  end
+
+  // Decode
+  logic [NumVerts-1:0][NumAxes-1:0] sign;
+  logic [NumVerts-1:0][NumAxes-1:0][MagW-1:0] mag;
+
+  for (genvar k = 0; k < NumVerts; k++) begin : g_decode
+    krl_oct_decode u_decode (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(in_valid_i),
+        .enc_i  (nrm_i[k]),
+        .sign_o (sign[k]),
+        .mag_o  (mag[k])
+    );
+  end
+
+  // Components to FP32, the squares of the length, and the exact differences mj - m0
+  fp32_t [NumVerts-1:0][NumAxes-1:0] m_fp_q;
+  logic [NumVerts-1:0][NumAxes-1:0][SquareW-1:0] square_q;
+  logic signed [1:0][NumAxes-1:0][DiffW-1:0] diff_q;
+
+  for (genvar k = 0; k < NumVerts; k++) begin : g_conv
+    for (genvar j = 0; j < NumAxes; j++) begin : g_axis
+      logic [MagCountW-1:0] zeros;
+      logic [MagW-2:0] shifted;
+      logic [ExpW-1:0] exponent;
+
+      krl_fp_lzc #(
+          .Width(MagW)
+      ) u_lzc (
+          .in_i   (mag[k][j]),
+          .count_o(zeros)
+      );
+
+      assign shifted  = (MagW - 1)'(mag[k][j] << zeros);
+      assign exponent = ExpW'(Bias + MagW - 1) - ExpW'(zeros);
+
+      always_ff @(posedge clk_i) begin
+        if (mag[k][j] == '0) begin
+          m_fp_q[k][j] <= '0;
+        end else begin
+          m_fp_q[k][j] <= {sign[k][j], exponent, shifted, {(FracW - MagW + 1) {1'b0}}};
+        end
+        square_q[k][j] <= mag[k][j] * mag[k][j];
+      end
+    end
+  end
+
+  function automatic logic signed [DiffW-1:0] signed_mag(logic sign_bit, logic [MagW-1:0] value);
+    return sign_bit ? -DiffW'(value) : DiffW'(value);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 1; k < NumVerts; k++) begin
+      for (int j = 0; j < NumAxes; j++) begin
+        diff_q[k-1][j] <= signed_mag(sign[k][j], mag[k][j]) - signed_mag(sign[0][j], mag[0][j]);
+      end
+    end
+  end
+
+  fp32_t [1:0][NumAxes-1:0] diff_fp_q;
+
+  for (genvar k = 0; k < 2; k++) begin : g_diff
+    for (genvar j = 0; j < NumAxes; j++) begin : g_axis
+      logic [DiffMagW-1:0] magnitude;
+      logic [DiffCountW-1:0] zeros;
+      logic [DiffMagW-2:0] shifted;
+      logic [ExpW-1:0] exponent;
+
+      assign magnitude = diff_q[k][j][DiffW-1] ? DiffMagW'(-diff_q[k][j]) : DiffMagW'(diff_q[k][j]);
+
+      krl_fp_lzc #(
+          .Width(DiffMagW)
+      ) u_lzc (
+          .in_i   (magnitude),
+          .count_o(zeros)
+      );
+
+      assign shifted  = (DiffMagW - 1)'(magnitude << zeros);
+      assign exponent = ExpW'(Bias + DiffMagW - 1) - ExpW'(zeros);
+
+      always_ff @(posedge clk_i) begin
+        if (magnitude == '0) begin
+          diff_fp_q[k][j] <= '0;
+        end else begin
+          diff_fp_q[k][j] <= {
+            diff_q[k][j][DiffW-1], exponent, shifted, {(FracW - DiffMagW + 1) {1'b0}}
+          };
+        end
+      end
+    end
+  end
+
+  // m.m lies in [32767^2 / 3, 32767^2], so its leading one is bit 28 or 29. The
+  // rsqrt operand keeps the top 24 bits, and the rest is kept for the Newton step.
+  logic [NumVerts-1:0][NormW-1:0] length_q;
+  split_t [NumVerts-1:0] length_fp_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumVerts; k++) begin
+      length_q[k] <= NormW'(square_q[k][0]) + NormW'(square_q[k][1]) + NormW'(square_q[k][2]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumVerts; k++) begin
+      if (length_q[k][NormW-1]) begin
+        length_fp_q[k].hi <= {1'b0, ExpW'(Bias + NormW - 1), length_q[k][NormW-2-:FracW]};
+        length_fp_q[k].lo <= int_to_fp(
+            32'(length_q[k][NormLowW-1:0]), lead_index(32'(length_q[k][NormLowW-1:0])), '0
+        );
+      end else begin
+        length_fp_q[k].hi <= {1'b0, ExpW'(Bias + NormW - 2), length_q[k][NormW-3-:FracW]};
+        length_fp_q[k].lo <= int_to_fp(
+            32'(length_q[k][NormLowW-2:0]), lead_index(32'(length_q[k][NormLowW-2:0])), '0
+        );
+      end
+    end
+  end
+
+  split_t [LengthSlot:0][NumVerts-1:0] length_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!phase_i) begin
+      length_line_q <= {length_line_q[LengthSlot-1:0], length_fp_q};
+    end
+  end
+
+  // Reciprocal lengths: s0 on lane A even, s1 on lane A odd, s2 on lane B odd
+  always_comb begin
+    sfu_req_o = '0;
+    sfu_req_o[LaneA].valid = valid_q[RsqrtCycle] || valid_q[RsqrtCycle+1];
+    sfu_req_o[LaneA].op = KrlSfuRsqrt;
+    sfu_req_o[LaneA].operand = valid_q[RsqrtCycle] ? length_fp_q[0].hi : length_fp_q[1].hi;
+    sfu_req_o[LaneB].valid = valid_q[RsqrtCycle+1];
+    sfu_req_o[LaneB].op = KrlSfuRsqrt;
+    sfu_req_o[LaneB].operand = length_fp_q[2].hi;
+  end
+
+  // The lengths are far inside the FP32 range, so the packing needs no checks.
+  function automatic fp32_t rsqrt_fp(logic signed [SfuExpW-1:0] exponent,
+                                     logic [LogFracW-1:0] fraction);
+    return {1'b0, ExpW'(exponent + SfuExpW'(Bias)), fraction, {(FracW - LogFracW) {1'b0}}};
+  endfunction
+
+  fp32_t root_a, root_b;
+
+  assign root_a = rsqrt_fp(sfu_rsp_i[LaneA].exp, sfu_rsp_i[LaneA].mant[LogFracW-1:0]);
+  assign root_b = rsqrt_fp(sfu_rsp_i[LaneB].exp, sfu_rsp_i[LaneB].mant[LogFracW-1:0]);
+
+  // s^2 exactly, as a high and a low FP32 part
+  logic [RootSqW-1:0] root_sq_a_q, root_sq_b_q;
+  exp_calc_t root_exp_a_q, root_exp_b_q;
+
+  always_ff @(posedge clk_i) begin
+    root_sq_a_q  <= sfu_rsp_i[LaneA].mant * sfu_rsp_i[LaneA].mant;
+    root_sq_b_q  <= sfu_rsp_i[LaneB].mant * sfu_rsp_i[LaneB].mant;
+    root_exp_a_q <= 2 * exp_calc_t'(sfu_rsp_i[LaneA].exp) - exp_calc_t'(2 * LogFracW);
+    root_exp_b_q <= 2 * exp_calc_t'(sfu_rsp_i[LaneB].exp) - exp_calc_t'(2 * LogFracW);
+  end
+
+  function automatic split_t split_square(logic [RootSqW-1:0] square, exp_calc_t weight);
+    split_t result;
+    logic [31:0] low;
+    if (square[RootSqW-1]) begin
+      result.hi = {1'b0, ExpW'(weight + exp_calc_t'(RootSqW - 1 + Bias)), square[RootSqW-2-:FracW]};
+      low = 32'(square[RootLowW-1:0]);
+    end else begin
+      result.hi = {1'b0, ExpW'(weight + exp_calc_t'(RootSqW - 2 + Bias)), square[RootSqW-3-:FracW]};
+      low = 32'(square[RootLowW-2:0]);
+    end
+    result.lo = int_to_fp(low, lead_index(low), weight);
+    return result;
+  endfunction
+
+  split_t root_sq_a_fp_q, root_sq_b_fp_q;
+
+  always_ff @(posedge clk_i) begin
+    root_sq_a_fp_q <= split_square(root_sq_a_q, root_exp_a_q);
+    root_sq_b_fp_q <= split_square(root_sq_b_q, root_exp_b_q);
+  end
+
+  // Newton residuals r = 1 - (m.m) s^2, exact before one rounding: r0 odd, r1 and r2 even
+  split_t newton_length_a, newton_length_b;
+  fp32_t residual_a, residual_b;
+
+  assign newton_length_a = phase_i ? length_line_q[LengthSlot][0] : length_line_q[LengthSlot][1];
+  assign newton_length_b = length_line_q[LengthSlot][2];
+
+  krl_fp_sop #(
+      .NumTerms(NewtonTerms),
+      .WinW    (NewtonWinW),
+      .Latency (SopLat)
+  ) u_newton_a (
+      .clk_i(clk_i),
+      .a_i({FpOne, newton_length_a.hi, newton_length_a.hi, newton_length_a.lo, newton_length_a.lo}),
+      .b_i({FpOne, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo}),
+      .neg_i(5'b01111),
+      .res_o(residual_a)
+  );
+
+  krl_fp_sop #(
+      .NumTerms(NewtonTerms),
+      .WinW    (NewtonWinW),
+      .Latency (SopLat)
+  ) u_newton_b (
+      .clk_i(clk_i),
+      .a_i({FpOne, newton_length_b.hi, newton_length_b.hi, newton_length_b.lo, newton_length_b.lo}),
+      .b_i({FpOne, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo}),
+      .neg_i(5'b01111),
+      .res_o(residual_b)
+  );
+
+  // Dots: m0.q1, m0.q2, m0.d and m1.d on even cycles, (m1 - m0).q1, (m2 - m0).q2 and m2.d on odd
+  fp32_t [NumDots-1:0][DotTerms-1:0] dot_a, dot_b;
+  fp32_t [NumDots-1:0] dot_res;
+  fp32_t [NumDots-1:0] base_dot_q;
+  fp32_t [NumDots-1:0] diff_dot_q;
+
+  always_comb begin
+    if (!phase_i) begin
+      dot_a = {m_fp_q[1], m_fp_q[0], m_fp_q[0], m_fp_q[0]};
+      dot_b = {
+        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
+      };
+    end else begin
+      dot_a = {{NumAxes{32'h0}}, m_fp_q[2], diff_fp_q[1], diff_fp_q[0]};
+      dot_b = {
+        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
+      };
+    end
+  end
+
+  for (genvar i = 0; i < NumDots; i++) begin : g_dot
+    krl_fp_sop #(
+        .NumTerms(DotTerms),
+        .WinW    (DotWinW),
+        .Latency (SopLat)
+    ) u_dot (
+        .clk_i(clk_i),
+        .a_i  (dot_a[i]),
+        .b_i  (dot_b[i]),
+        .neg_i('0),
+        .res_o(dot_res[i])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!phase_i) begin
+      base_dot_q <= dot_res;
+    end else begin
+      diff_dot_q <= dot_res;
+    end
+  end
+
+  // Scaled dots s0 C1 and s0 C2 on odd cycles, s1 C1 and s2 C2 on even cycles
+  fp32_t root0_q;
+  fp32_t [1:0] scaled_res, scaled0_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[Root0Cycle]) begin
+      root0_q <= root_a;
+    end
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_scaled
+    krl_fp_sop #(
+        .NumTerms(MulTerms),
+        .WinW    (MulWinW),
+        .Latency (SopLat)
+    ) u_scaled (
+        .clk_i(clk_i),
+        .a_i  ({phase_i ? root_a : (j == 0 ? root_a : root_b), 32'h0}),
+        .b_i  ({base_dot_q[j], 32'h0}),
+        .neg_i('0),
+        .res_o(scaled_res[j])
+    );
+  end
+
+  // Facing test
+  fp32_t facing;
+
+  krl_fp_sop #(
+      .NumTerms(DotTerms),
+      .WinW    (DotWinW),
+      .Latency (SopLat)
+  ) u_facing (
+      .clk_i(clk_i),
+      .a_i  ({root_b, root_a, root0_q}),
+      .b_i  ({diff_dot_q[2], base_dot_q[3], base_dot_q[2]}),
+      .neg_i('0),
+      .res_o(facing)
+  );
+
+  // Operand lines up to the final sum
+  term_t term_in;
+  term_t [TermSlot:0] term_q;
+  fp32_t [3:0] scaled_q;
+  fp32_t [FacingSlot:0] facing_q;
+  fp32_t residual0_q;
+
+  assign term_in = '{
+          root: {root_b, root_a, root0_q},
+          diff_dot: {diff_dot_q[1], diff_dot_q[0]},
+          base_dot: {base_dot_q[1], base_dot_q[0]}
+      };
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      scaled0_q   <= scaled_res;
+      residual0_q <= residual_a;
+    end else begin
+      term_q   <= {term_q[TermSlot-1:0], term_in};
+      scaled_q <= {scaled_res, scaled0_q};
+      facing_q <= {facing_q[FacingSlot-1:0], facing};
+    end
+  end
+
+  // r / 2, exact for every nonzero residual the rsqrt error can leave
+  function automatic fp32_t half(fp32_t value);
+    if (value[MagFieldW-1:FracW] <= ExpW'(1)) begin
+      return '0;
+    end
+    return {value[Fp32W-1], value[MagFieldW-1:FracW] - 1'b1, value[FracW-1:0]};
+  endfunction
+
+  // gamma +/- (s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
+  //            + (r1 / 2) s1 C1 - (r0 / 2) s0 C1 + (r2 / 2) s2 C2 - (r0 / 2) s0 C2)
+  term_t term;
+  fp32_t [3:0] scaled;
+  fp32_t half0, half1, half2;
+  fp32_t [SumTerms-1:0] sum_a, sum_b;
+  fp32_t sum_plus, sum_minus;
+
+  assign term = term_q[TermSlot];
+  assign scaled = scaled_q;
+  assign half0 = half(residual0_q);
+  assign half1 = half(residual_a);
+  assign half2 = half(residual_b);
+
+  // scaled holds {s2 C2, s1 C1, s0 C2, s0 C1}
+  assign sum_a = {
+    late_q[GammaSumSlot].gamma,
+    term.root[1],
+    term.root[2],
+    term.root[1],
+    term.root[0],
+    term.root[2],
+    term.root[0],
+    half1,
+    half0,
+    half2,
+    half0
+  };
+  assign sum_b = {
+    FpOne,
+    term.diff_dot[0],
+    term.diff_dot[1],
+    term.base_dot[0],
+    term.base_dot[0],
+    term.base_dot[1],
+    term.base_dot[1],
+    scaled[2],
+    scaled[0],
+    scaled[3],
+    scaled[1]
+  };
+
+  krl_fp_sop #(
+      .NumTerms(SumTerms),
+      .WinW    (SumWinW),
+      .Latency (SopLat)
+  ) u_plus (
+      .clk_i(clk_i),
+      .a_i  (sum_a),
+      .b_i  (sum_b),
+      .neg_i(11'b000_0101_0101),
+      .res_o(sum_plus)
+  );
+
+  krl_fp_sop #(
+      .NumTerms(SumTerms),
+      .WinW    (SumWinW),
+      .Latency (SopLat)
+  ) u_minus (
+      .clk_i(clk_i),
+      .a_i  (sum_a),
+      .b_i  (sum_b),
+      .neg_i(11'b011_1010_1010),
+      .res_o(sum_minus)
+  );
+
+  // Rays that meet the side the normals face see the surface with the opposite sign.
+  late_t late_out;
+  fp32_t chosen;
+  fp32_t facing_out;
+
+  assign late_out   = late_q[GammaOutSlot];
+  assign facing_out = facing_q[FacingSlot];
+
+  always_comb begin
+    chosen = (!facing_out[Fp32W-1] && facing_out[Fp32W-2:0] != '0) ? sum_minus : sum_plus;
+    if (late_out.equal || (chosen[Fp32W-2:0] == '0 && late_out.gamma[Fp32W-2:0] == '0)) begin
+      gamma_out_o = late_out.gamma;
+    end else begin
+      gamma_out_o = chosen;
+    end
+  end
+
+  // Response fields that the curvature path does not read
+  logic unused_rsp;
+  always_comb begin
+    unused_rsp = ^diff_dot_q[3];
+    for (int l = 0; l < Lanes; l++) begin
+      unused_rsp ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_zero, sfu_rsp_i[l].is_inf,
+                      sfu_rsp_i[l].log2};
+    end
+  end
+
+`ifndef SYNTHESIS
+  rsqrt_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[Root0Cycle] |-> sfu_rsp_i[LaneA].valid);
+  rsqrt_pair_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[Root12Cycle] |-> sfu_rsp_i[LaneA].valid && sfu_rsp_i[LaneB].valid);
+  in_odd_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> phase_i);
+`endif
+
+endmodule

@@ -1,0 +1,226 @@
+// Major-axis direction of the anisotropic footprint
+//
+// We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) with one rounding
+// per component, from the record's UV values directly, so no edge pair is
+// needed. Both components are then aligned to a 16-bit fixed point, one SFU
+// rsqrt of their squared length normalizes them, and the result is rounded to
+// s1.14. A zero image gives (1.0, 0).
+module krl_major_axis
+  import krl_pkg::*;
+#(
+    parameter type sfu_req_t = krl_sfu_req_t,
+    parameter type sfu_rsp_t = krl_sfu_rsp_t,
+    localparam int unsigned NumVerts = 3,
+    localparam int unsigned NumCoords = 2
+) (
+    input logic clk_i,
+    // The assertions' disable iff samples the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic phase_i,
+
+    input logic                                in_valid_i,
+    input fp32_t [NumVerts-1:0][NumCoords-1:0] uv_i,
+    input fp32_t                               b1_i,
+    input fp32_t                               b2_i,
+
+    output sfu_req_t sfu_req_o,
+    input  sfu_rsp_t sfu_rsp_i,
+
+    output logic [AxisW-1:0] axis_u_o,
+    output logic [AxisW-1:0] axis_v_o
+);
+
+  localparam int unsigned CoordU = 0;
+  localparam int unsigned CoordV = 1;
+  localparam int unsigned ImageTerms = 4;
+  localparam int unsigned ImageWinW = 96;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned MagW = ExpW + FracW;
+  localparam int unsigned Bias = 127;
+  localparam int unsigned FixW = 16;
+  localparam int unsigned SignedW = FixW + 1;
+  localparam int unsigned SquareW = 2 * FixW;
+  localparam int unsigned LengthW = SquareW + 1;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned ProductW = SignedW + SfuMantW;
+  localparam int unsigned AxisFracW = 14;
+  localparam logic signed [AxisW-1:0] AxisOne = AxisW'(1) <<< AxisFracW;
+
+  // Schedule in cycles after the hit is presented
+  localparam int unsigned SopLat = 6;
+  localparam int unsigned ImageCycle = 1;
+  localparam int unsigned AlignCycle = ImageCycle + SopLat + 1;
+  localparam int unsigned SquareCycle = AlignCycle + 1;
+  localparam int unsigned LengthCycle = SquareCycle + 1;
+  localparam int unsigned RsqrtCycle = LengthCycle + 1;
+  localparam int unsigned ScaleCycle = RsqrtCycle + SfuLat;
+  localparam int unsigned Latency = ScaleCycle + 1;
+
+  // Delay lines shift every other cycle. Slot m of a line whose first register
+  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
+  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
+    return (read_cycle - load_cycle - 1) / 2;
+  endfunction
+
+  localparam int unsigned FixSlot = slot_for(AlignCycle, ScaleCycle);
+
+  typedef logic signed [SignedW-1:0] fix_t;
+
+  typedef struct packed {
+    fix_t u;
+    fix_t v;
+    logic zero;
+  } fix_pair_t;
+
+  logic [Latency:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], in_valid_i};
+    end
+  end
+
+  // Inputs
+  fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
+  fp32_t b1_q, b2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      uv_q <= uv_i;
+      b1_q <= b1_i;
+      b2_q <= b2_i;
+    end
+  end
+
+  // Image: u on even cycles, v on odd cycles, as u1 B1 + u2 B2 - u0 B1 - u0 B2
+  int unsigned coord;
+  fp32_t image;
+  fp32_t image_u_q;
+
+  assign coord = phase_i ? CoordV : CoordU;
+
+  krl_fp_sop #(
+      .NumTerms(ImageTerms),
+      .WinW    (ImageWinW),
+      .Latency (SopLat)
+  ) u_image (
+      .clk_i(clk_i),
+      .a_i  ({uv_q[1][coord], uv_q[2][coord], uv_q[0][coord], uv_q[0][coord]}),
+      .b_i  ({b1_q, b2_q, b1_q, b2_q}),
+      .neg_i(4'b0011),
+      .res_o(image)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!phase_i) begin
+      image_u_q <= image;
+    end
+  end
+
+  // Align both components to the larger exponent, 16 bits of magnitude
+  function automatic fix_t to_fix(fp32_t value, logic [ExpW-1:0] exp_max);
+    logic [ExpW-1:0] gap;
+    logic [FixW-1:0] magnitude;
+    gap = exp_max - value[MagW-1:FracW];
+    magnitude = (value[MagW-1:FracW] == '0 || gap >= ExpW'(FixW)) ? '0 :
+        {1'b1, value[FracW-1-:FixW-1]} >> gap;
+    return value[Fp32W-1] ? -fix_t'(magnitude) : fix_t'(magnitude);
+  endfunction
+
+  logic [ExpW-1:0] exp_max;
+  fix_pair_t fix_in;
+  fix_pair_t [FixSlot:0] fix_q;
+
+  always_comb begin
+    exp_max = (image_u_q[MagW-1:FracW] > image[MagW-1:FracW]) ? image_u_q[MagW-1:FracW] :
+        image[MagW-1:FracW];
+    fix_in.u = to_fix(image_u_q, exp_max);
+    fix_in.v = to_fix(image, exp_max);
+    fix_in.zero = exp_max == '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      fix_q <= {fix_q[FixSlot-1:0], fix_in};
+    end
+  end
+
+  // Squared length. The larger component is at least 2^15, so the sum lies in [2^30, 2^33).
+  logic [SquareW-1:0] square_u_q, square_v_q;
+  logic [LengthW-1:0] length_q;
+  fp32_t length_fp;
+
+  always_ff @(posedge clk_i) begin
+    square_u_q <= SquareW'(fix_q[0].u * fix_q[0].u);
+    square_v_q <= SquareW'(fix_q[0].v * fix_q[0].v);
+    length_q   <= LengthW'(square_u_q) + LengthW'(square_v_q);
+  end
+
+  always_comb begin
+    if (length_q[LengthW-1]) begin
+      length_fp = {1'b0, ExpW'(Bias + LengthW - 1), length_q[LengthW-2-:FracW]};
+    end else if (length_q[LengthW-2]) begin
+      length_fp = {1'b0, ExpW'(Bias + LengthW - 2), length_q[LengthW-3-:FracW]};
+    end else begin
+      length_fp = {1'b0, ExpW'(Bias + LengthW - 3), length_q[LengthW-4-:FracW]};
+    end
+  end
+
+  always_comb begin
+    sfu_req_o = '0;
+    sfu_req_o.valid = valid_q[RsqrtCycle];
+    sfu_req_o.op = KrlSfuRsqrt;
+    sfu_req_o.operand = length_fp;
+  end
+
+  // Scale by the mantissa, then shift by the exponent and round to s1.14
+  typedef logic signed [ProductW-1:0] product_t;
+
+  product_t product_u_q, product_v_q;
+  logic [ShiftW-1:0] shift_q;
+  logic zero_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ScaleCycle]) begin
+      product_u_q <= fix_q[FixSlot].u * $signed({1'b0, sfu_rsp_i.mant});
+      product_v_q <= fix_q[FixSlot].v * $signed({1'b0, sfu_rsp_i.mant});
+      shift_q     <= ShiftW'(LogFracW - AxisFracW) - ShiftW'(sfu_rsp_i.exp);
+      zero_q      <= fix_q[FixSlot].zero;
+    end
+  end
+
+  function automatic logic [AxisW-1:0] to_axis(product_t product, logic [ShiftW-1:0] shift);
+    product_t rounded;
+    rounded = (product + (product_t'(1) <<< (shift - 1'b1))) >>> shift;
+    if (rounded > product_t'(AxisOne)) begin
+      return AxisOne;
+    end
+    if (rounded < -product_t'(AxisOne)) begin
+      return -AxisOne;
+    end
+    return AxisW'(rounded);
+  endfunction
+
+  assign axis_u_o = zero_q ? AxisOne : to_axis(product_u_q, shift_q);
+  assign axis_v_o = zero_q ? '0 : to_axis(product_v_q, shift_q);
+
+  // Response fields that the axis path does not read
+  logic unused_rsp;
+  assign unused_rsp = ^{sfu_rsp_i.is_zero, sfu_rsp_i.is_inf, sfu_rsp_i.log2};
+
+`ifndef SYNTHESIS
+  in_odd_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> phase_i);
+  rsqrt_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> sfu_rsp_i.valid);
+  shift_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[Latency] && !zero_q |-> shift_q inside {[21 : 23]});
+`endif
+
+endmodule
