@@ -2,7 +2,7 @@
 class krl_cases;
 
   localparam int unsigned NumFields = 15;
-  localparam int unsigned NumNamed = 37;
+  localparam int unsigned NumNamed = 51;
   localparam int unsigned NumCases = NumNamed + 3 * NumFields;
 
   // Exact FP32 encoding of a value the case needs, stopping on any value FP32 cannot hold
@@ -67,6 +67,72 @@ class krl_cases;
     rec_words[3] = f32(v1);
     rec_words[4] = f32(u2);
     rec_words[5] = f32(v2);
+  endfunction
+
+  // Octahedral encoding with the smallest angle to n after decoding, from the four codes around it
+  static function logic [31:0] oct_encode(real x, real y, real z);
+    real sum, ox, oy, length, normal[3], cosine, best_cosine;
+    int base_x, base_y, code_x, code_y;
+    logic [31:0] word, best;
+    sum = (x < 0 ? -x : x) + (y < 0 ? -y : y) + (z < 0 ? -z : z);
+    length = $sqrt(x * x + y * y + z * z);
+    ox = x / sum;
+    oy = y / sum;
+    if (z < 0.0) begin
+      ox = (1.0 - (y < 0 ? -y : y) / sum) * (x >= 0.0 ? 1.0 : -1.0);
+      oy = (1.0 - (x < 0 ? -x : x) / sum) * (y >= 0.0 ? 1.0 : -1.0);
+    end
+    base_x = $rtoi($floor(ox * 32767.0));
+    base_y = $rtoi($floor(oy * 32767.0));
+    best_cosine = -2.0;
+    best = '0;
+    for (int step_x = 0; step_x < 2; step_x++) begin
+      for (int step_y = 0; step_y < 2; step_y++) begin
+        code_x = base_x + step_x;
+        code_y = base_y + step_y;
+        if (code_x > 32767) code_x = 32767;
+        if (code_y > 32767) code_y = 32767;
+        if (code_x < -32767) code_x = -32767;
+        if (code_y < -32767) code_y = -32767;
+        word = {16'(code_y), 16'(code_x)};
+        krl_ref_model::oct_decode(word, normal);
+        cosine = (normal[0] * x + normal[1] * y + normal[2] * z) / length;
+        if (cosine > best_cosine) begin
+          best_cosine = cosine;
+          best = word;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  static function void set_normals(ref logic [31:0] rec_words[16], input logic [31:0] n0,
+                                   input logic [31:0] n1, input logic [31:0] n2);
+    rec_words[6] = n0;
+    rec_words[7] = n1;
+    rec_words[8] = n2;
+  endfunction
+
+  // Triangle on the sphere of radius 2 about the origin, one octant wide, with normals p/2
+  static function void octant(inout krl_hit_req_t req, ref logic [31:0] rec_words[16],
+                              input real sign);
+    set_vertex(req, 0, 2.0 * sign, 0.0, 0.0);
+    set_vertex(req, 1, 0.0, 2.0 * sign, 0.0);
+    set_vertex(req, 2, 0.0, 0.0, 2.0 * sign);
+    set_normals(rec_words, oct_encode(sign, 0.0, 0.0), oct_encode(0.0, sign, 0.0), oct_encode(
+                0.0, 0.0, sign));
+    set_uv(rec_words, 0.0, 0.0, 0.5, 0.0, 0.0, 0.5);
+  endfunction
+
+  // Flat mirror far from the origin, every normal (1, -1, 0)/sqrt(2)
+  static function void far_mirror(inout krl_hit_req_t req, ref logic [31:0] rec_words[16]);
+    real s = pow2(-6) + pow2(-14);
+    logic [31:0] normal = oct_encode(1.0, -1.0, 0.0);
+    set_vertex(req, 0, 1000.0, 0.0, 0.0);
+    set_vertex(req, 1, 1000.0 + s, s, 0.0);
+    set_vertex(req, 2, 1000.0, 0.0, pow2(-6));
+    set_normals(rec_words, normal, normal, normal);
+    set_uv(rec_words, 0.0, 0.0, 1.0, 0.0, 0.0, 1.0);
   endfunction
 
   // Generic triangle that stays non-degenerate when any one input is flushed to zero
@@ -371,6 +437,93 @@ class krl_cases;
       36: begin
         case_name = "largest_texture";
         foreach (desc_words[i]) desc_words[i] = 32'hffff_ffff;
+      end
+      37: begin
+        case_name = "flat_mirror_far_front";
+        far_mirror(req, rec_words);
+        set_dir(req, -1.0, 0.25, 0.125);
+        set_cone(req, pow2(-6), pow2(-9), 3.0);
+      end
+      38: begin
+        case_name = "flat_mirror_far_back";
+        far_mirror(req, rec_words);
+        set_dir(req, 1.0, -0.25, 0.125);
+        set_cone(req, pow2(-6), -pow2(-9), 3.0);
+      end
+      39: begin
+        // κ = +1/2, so γ_out = 2^-7 + 0.076171875 = 0.083984375
+        case_name = "sphere_convex";
+        octant(req, rec_words, 1.0);
+        set_dir(req, -1.0, -1.0, -1.0);
+        set_cone(req, pow2(-5), pow2(-7), 5.75);
+      end
+      40: begin
+        // κ = -1/2, so γ_out = 2^-8 - 0.0703125 = -0.06640625 and the cone focuses
+        case_name = "sphere_concave_focus";
+        octant(req, rec_words, 1.0);
+        set_dir(req, 1.0, 1.0, 1.0);
+        set_cone(req, pow2(-4), pow2(-8), 2.0);
+      end
+      41: begin
+        // The reflected cone of the case above, past its focus on the far octant
+        case_name = "sphere_past_focus";
+        octant(req, rec_words, -1.0);
+        set_dir(req, -1.0, -1.0, -1.0);
+        set_cone(req, 0.0703125, -0.06640625, 2.0);
+      end
+      42: begin
+        case_name = "world_single_point";
+        octant(req, rec_words, 1.0);
+        set_vertex(req, 1, 2.0, 0.0, 0.0);
+        set_vertex(req, 2, 2.0, 0.0, 0.0);
+        status = KrlStWorldDegen;
+      end
+      43: begin
+        // sqrt(255) straddled as for the n.d clamp
+        case_name = "minor_ratio_inside";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 15.96868896484375, 0.0, 1.0);
+      end
+      44: begin
+        case_name = "minor_ratio_beyond";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 15.96875, 0.0, 1.0);
+      end
+      45: begin
+        case_name = "minor_ratio_far_beyond";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 64.0, 0.0, 1.0);
+      end
+      46: begin
+        case_name = "minor_ratio_small";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 1.0, 0.0, 1.0);
+      end
+      47: begin
+        case_name = "minor_saturate_high";
+        right_triangle(req, rec_words, pow2(-10), pow2(-10));
+        set_dir(req, 4.0, 0.0, 1.0);
+        set_cone(req, pow2(20), 0.0, 1.0);
+        desc_words[0] = 32'hffff_ffff;
+      end
+      48: begin
+        // λ is about -29.99 and λ_minor about -33, below the s5.8 range
+        case_name = "minor_saturate_low";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 8.0, 0.0, 1.0);
+        set_cone(req, pow2(-33), 0.0, 1.0);
+        desc_words[0] = '0;
+      end
+      49: begin
+        // d equals c, so d has no part in the plane.
+        case_name = "axis_straight_on";
+        set_dir(req, -1.0, 0.4375, 2.8125);
+      end
+      50: begin
+        // d projects to (1, 1, 0), whose image is (1, 1)/sqrt(2)
+        case_name = "axis_diagonal";
+        right_triangle(req, rec_words, 1.0, 1.0);
+        set_dir(req, 1.0, 1.0, -1.0);
       end
       default: $fatal(1, "krl_cases: no case %0d", index);
     endcase

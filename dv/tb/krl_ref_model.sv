@@ -1,16 +1,79 @@
 // Transaction-level reference model of a hit, in float64
+typedef class krl_accuracy;
+
 class krl_ref_model;
+
+  // Optional features of the build under test
+  bit en_aniso;
+  bit en_curvature;
+  bit configured;
+
+  // Float64 values behind a prediction that the response fields cannot carry
+  typedef struct {
+    krl_hit_req_t  req;
+    krl_lod_regs_t regs;
+    bit            gamma_exact;
+    real           gamma_value;
+    real           gamma_flipped;
+    bit            side_ambiguous;
+    real           gamma_bound;
+    bit            axis_fixed;
+    bit            axis_components;
+    real           axis_u;
+    real           axis_v;
+    bit            minor_in_range;
+    real           minor_value;
+  } detail_t;
+
+  typedef struct {
+    real hi;
+    real lo;
+  } dd_t;
+
+  // Keyed by the predicted response, because the scoreboard keeps only that
+  detail_t details[string][$];
+
+  // λ_minor statistics, kept when a test sets this
+  krl_accuracy minor_accuracy;
+
+  // Checks made by compare() on responses that matched
+  int unsigned gamma_exact_checks;
+  int unsigned gamma_bound_checks;
+  int unsigned side_ambiguous_checks;
+  int unsigned minor_checks;
+  int unsigned axis_component_checks;
+  int unsigned axis_length_checks;
+  int unsigned axis_fixed_checks;
+
+  // Last prediction, for the model's self-test
+  real last_kappa;
+  real last_lod_minor_exact;
+  real last_axis[2];
 
   // Unclamped, unrounded λ of the last prediction, bias included
   real last_lod_exact;
-  bit  last_lod_valid;
+  bit last_lod_valid;
 
   // The last hit lies inside the accuracy range of |w_hit|, |n.d|, both areas and unclamped λ
-  bit  last_in_range;
+  bit last_in_range;
 
   localparam int LodLowest = -8192;
   localparam int LodHighest = 8191;
   localparam int LodTolerance = 16;
+  localparam int AxisOne = 16384;
+  localparam int MinorLimit = -4;
+
+  function new();
+    configured = 1'b0;
+    en_aniso = 1'b0;
+    en_curvature = 1'b0;
+  endfunction
+
+  function void set_cfg(krl_cfg_t cfg);
+    en_aniso = cfg.en_aniso;
+    en_curvature = cfg.en_curvature;
+    configured = 1'b1;
+  endfunction
 
   // FP32 decoding, denormals flushed
   static function automatic bit is_nan(logic [31:0] bits);
@@ -87,6 +150,84 @@ class krl_ref_model;
     return (left - right) + (left_error - right_error);
   endfunction
 
+  // Double-double arithmetic for the major axis, whose inputs can be badly conditioned
+  static function automatic dd_t dd_of(real value);
+    dd_t result;
+    result.hi = value;
+    result.lo = 0.0;
+    return result;
+  endfunction
+
+  static function automatic dd_t dd_difference(real a, real b);
+    dd_t result;
+    two_sum(a, -b, result.hi, result.lo);
+    return result;
+  endfunction
+
+  static function automatic dd_t dd_add(dd_t a, dd_t b);
+    dd_t result;
+    real sum, error;
+    two_sum(a.hi, b.hi, sum, error);
+    error += a.lo + b.lo;
+    two_sum(sum, error, result.hi, result.lo);
+    return result;
+  endfunction
+
+  static function automatic dd_t dd_negate(dd_t a);
+    a.hi = -a.hi;
+    a.lo = -a.lo;
+    return a;
+  endfunction
+
+  static function automatic dd_t dd_multiply(dd_t a, dd_t b);
+    dd_t result;
+    real product, error;
+    two_product(a.hi, b.hi, product, error);
+    error += a.hi * b.lo + a.lo * b.hi;
+    two_sum(product, error, result.hi, result.lo);
+    return result;
+  endfunction
+
+  // a*b - c*d
+  static function automatic dd_t dd_cross_term(dd_t a, dd_t b, dd_t c, dd_t d);
+    return dd_add(dd_multiply(a, b), dd_negate(dd_multiply(c, d)));
+  endfunction
+
+  static function automatic void dd_cross(input dd_t a[3], input dd_t b[3], output dd_t c[3]);
+    c[0] = dd_cross_term(a[1], b[2], a[2], b[1]);
+    c[1] = dd_cross_term(a[2], b[0], a[0], b[2]);
+    c[2] = dd_cross_term(a[0], b[1], a[1], b[0]);
+  endfunction
+
+  static function automatic dd_t dd_dot(dd_t a[3], dd_t b[3]);
+    return
+        dd_add(dd_add(dd_multiply(a[0], b[0]), dd_multiply(a[1], b[1])), dd_multiply(a[2], b[2]));
+  endfunction
+
+  // Octahedral normal, x in bits 15:0 and y in bits 31:16, decoded and normalized
+  static function automatic void oct_decode(input logic [31:0] word, output real normal[3]);
+    real fx, fy, nx, ny, nz, length;
+    fx = real'($signed(word[15:0])) / 32767.0;
+    fy = real'($signed(word[31:16])) / 32767.0;
+    if (fx < -1.0) fx = -1.0;
+    if (fy < -1.0) fy = -1.0;
+    nx = fx;
+    ny = fy;
+    nz = 1.0 - magnitude(fx) - magnitude(fy);
+    if (nz < 0.0) begin
+      nx = (1.0 - magnitude(fy)) * (fx >= 0.0 ? 1.0 : -1.0);
+      ny = (1.0 - magnitude(fx)) * (fy >= 0.0 ? 1.0 : -1.0);
+    end
+    length = $sqrt(nx * nx + ny * ny + nz * nz);
+    normal[0] = nx / length;
+    normal[1] = ny / length;
+    normal[2] = nz / length;
+  endfunction
+
+  static function automatic real norm3(real v[3]);
+    return $sqrt(v[0] * v[0] + v[1] * v[1] + v[2] * v[2]);
+  endfunction
+
   // Rounds high + low to FP32, nearest even, with results below 2^-126 flushed to signed zero
   static function automatic logic [31:0] round_to_fp32(real high, real low);
     logic [63:0] bits;
@@ -153,15 +294,21 @@ class krl_ref_model;
     real w, gamma, t, w_hit, w_hit_error;
     real d[3], e1[3], e2[3], c[3], uv[6];
     real cc, cd, dd, area_uv, width_height;
-    real nd, nd_raw, x, n_dot_d;
-    int low_code;
+    real nd, nd_raw, x, x_minor, n_dot_d;
+    bit in_range_geometry;
+    int low_code, minor_code;
+    detail_t detail;
 
+    if (!configured) $fatal(1, "krl_ref_model: predict() before set_cfg()");
     rsp = '0;
     rsp.warp = req.warp;
     rsp.lane = req.lane;
     last_lod_exact = 0.0;
     last_lod_valid = 1'b0;
     last_in_range = 1'b0;
+    last_kappa = 0.0;
+    last_lod_minor_exact = 0.0;
+    last_axis = '{0.0, 0.0};
 
     // Request screening
     fields[0] = req.w;
@@ -223,9 +370,13 @@ class krl_ref_model;
     two_sum(w, gamma * t, w_hit, w_hit_error);
     w_hit_bits = round_to_fp32(w_hit, w_hit_error);
     if (w_hit == 0.0 && w_hit_error == 0.0) w_hit_bits = 32'h0;
+    detail = '{default: 0};
+    detail.gamma_exact = 1'b1;
+    detail.req = req;
+    detail.regs = regs;
     if (req.secondary) begin
       rsp.w_out = w_hit_bits;
-      rsp.gamma_out = flush(req.gamma);
+      rsp.gamma_out = outgoing_gamma(req, rec_words, e1, e2, d, w_hit_bits, detail);
     end
 
     low_code = code_of(regs.lod_min) < code_of(regs.lod_max) ? code_of(regs.lod_min) :
@@ -242,7 +393,9 @@ class krl_ref_model;
       // The cone is at its focus, so λ is minus infinity.
       rsp.status = KrlStOk;
       rsp.lod = krl_lod_t'(low_code);
+      minor_code = low_code;
       last_lod_exact = $bitstoreal(64'hfff0_0000_0000_0000);
+      last_lod_minor_exact = last_lod_exact;
     end else begin
       rsp.status = KrlStOk;
       nd = lod_to_real(regs.nd_clamp);
@@ -256,15 +409,143 @@ class krl_ref_model;
       last_lod_exact = x;
       last_lod_valid = 1'b1;
 
+      // The minor axis keeps the n.d term, down to 16:1
+      x_minor = x + (nd > real'(MinorLimit) ? nd : real'(MinorLimit));
+      minor_code = clamp_code(round_code(x_minor), regs);
+      last_lod_minor_exact = x_minor;
+
       // Accuracy range, areas taken as triangle areas
       n_dot_d = magnitude(cd) / $sqrt(cc * dd);
-      last_in_range = magnitude(w_hit) >= pow2(-20) && magnitude(w_hit) <= pow2(10) &&
+      in_range_geometry = magnitude(w_hit) >= pow2(-20) && magnitude(w_hit) <= pow2(10) &&
           n_dot_d >= pow2(-10) && $sqrt(cc) / 2.0 >= pow2(-30) && $sqrt(cc) / 2.0 <= pow2(20) &&
-          magnitude(area_uv) / 2.0 >= pow2(-30) && magnitude(area_uv) / 2.0 <= pow2(20) &&
-          x > lod_to_real(regs.lod_min) && x < lod_to_real(regs.lod_max);
+          magnitude(area_uv) / 2.0 >= pow2(-30) && magnitude(area_uv) / 2.0 <= pow2(20);
+      last_in_range = in_range_geometry && x > lod_to_real(regs.lod_min) &&
+          x < lod_to_real(regs.lod_max);
+      detail.minor_in_range = in_range_geometry && x_minor > lod_to_real(regs.lod_min) &&
+          x_minor < lod_to_real(regs.lod_max);
+      detail.minor_value = x_minor;
     end
+
+    // Anisotropic footprint
     rsp.lod_minor = rsp.lod;
+    if (en_aniso) begin
+      if (rsp.status == KrlStOk) begin
+        rsp.lod_minor = krl_lod_t'(minor_code);
+        major_axis(req, uv, detail);
+      end else begin
+        detail.axis_fixed = 1'b1;
+        detail.axis_u = 1.0;
+        detail.axis_v = 0.0;
+      end
+      rsp.axis_u   = AxisW'($rtoi($floor(detail.axis_u * real'(AxisOne) + 0.5)));
+      rsp.axis_v   = AxisW'($rtoi($floor(detail.axis_v * real'(AxisOne) + 0.5)));
+      last_axis[0] = detail.axis_u;
+      last_axis[1] = detail.axis_v;
+    end
+
+    if (en_aniso || en_curvature) details[key_of(rsp)].push_back(detail);
     return rsp;
+  endfunction
+
+  // γ + 2·κ·w_hit, with the tolerance it is checked to
+  function automatic logic [31:0] outgoing_gamma(krl_hit_req_t req, logic [31:0] rec_words[16],
+                                                 real e1[3], real e2[3], real d[3],
+                                                 logic [31:0] w_hit_bits, inout detail_t detail);
+    real normal[3][3], delta1[3], delta2[3], q1[3], q2[3], side_sum[3];
+    real numerator, denominator, kappa0, kappa, spread, side, gamma, w_hit;
+
+    detail.gamma_exact = 1'b1;
+    last_kappa = 0.0;
+    if (!en_curvature) return flush(req.gamma);
+
+    for (int k = 0; k < 3; k++) oct_decode(rec_words[6+k], normal[k]);
+    for (int axis = 0; axis < 3; axis++) begin
+      delta1[axis] = normal[1][axis] - normal[0][axis];
+      delta2[axis] = normal[2][axis] - normal[0][axis];
+      q1[axis] = 2.0 * e1[axis] - e2[axis];
+      q2[axis] = 2.0 * e2[axis] - e1[axis];
+      side_sum[axis] = normal[0][axis] + normal[1][axis] + normal[2][axis];
+    end
+    numerator = 0.0;
+    denominator = 0.0;
+    side = 0.0;
+    for (int axis = 0; axis < 3; axis++) begin
+      numerator += delta1[axis] * q1[axis] + delta2[axis] * q2[axis];
+      denominator += e1[axis] * e1[axis] + e2[axis] * e2[axis] +
+          (e2[axis] - e1[axis]) * (e2[axis] - e1[axis]);
+      side += side_sum[axis] * d[axis];
+    end
+    kappa0 = denominator == 0.0 ? 0.0 : numerator / denominator;
+    kappa = side > 0.0 ? -kappa0 : kappa0;
+    last_kappa = kappa;
+
+    // Equal encodings and a zero D leave κ exactly zero, so γ passes through untouched.
+    if ((rec_words[6] == rec_words[7] && rec_words[7] == rec_words[8]) || denominator == 0.0)
+      return flush(req.gamma);
+
+    gamma = to_real(req.gamma);
+    w_hit = to_real(w_hit_bits);
+    spread = (norm3(delta1) * norm3(q1) + norm3(delta2) * norm3(q2)) / denominator;
+    detail.gamma_exact = 1'b0;
+    detail.gamma_value = gamma + 2.0 * kappa * w_hit;
+    detail.gamma_flipped = gamma - 2.0 * kappa * w_hit;
+    detail.gamma_bound = pow2(-16) * (magnitude(gamma) + 2.0 * magnitude(w_hit) * spread) +
+        pow2(-126);
+
+    // The side rule is taken as undecided within 2^-16 of the sum's scale, so either sign passes.
+    detail.side_ambiguous = magnitude(side) <=
+        pow2(-16) * (norm3(normal[0]) + norm3(normal[1]) + norm3(normal[2])) * norm3(d);
+    return round_to_fp32(detail.gamma_value, 0.0);
+  endfunction
+
+  // UV image of d projected onto the plane, as a unit vector. With m = c x d and
+  // g_u = du1·e2 - du2·e1, the u component times c·c is m·g_u, which equals du1·B1 + du2·B2.
+  function automatic void major_axis(krl_hit_req_t req, real uv[6], inout detail_t detail);
+    dd_t edge1[3], edge2[3], face[3], dir[3], perpendicular[3], gradient_u[3], gradient_v[3];
+    dd_t du1, dv1, du2, dv2, image_u, image_v;
+    real perpendicular_norm, face_norm, dir_norm, scale, length;
+
+    for (int axis = 0; axis < 3; axis++) begin
+      edge1[axis] = dd_difference(to_real(req.pos[1][axis]), to_real(req.pos[0][axis]));
+      edge2[axis] = dd_difference(to_real(req.pos[2][axis]), to_real(req.pos[0][axis]));
+      dir[axis]   = dd_of(to_real(req.dir[axis]));
+    end
+    dd_cross(edge1, edge2, face);
+    dd_cross(face, dir, perpendicular);
+    du1 = dd_difference(uv[2], uv[0]);
+    dv1 = dd_difference(uv[3], uv[1]);
+    du2 = dd_difference(uv[4], uv[0]);
+    dv2 = dd_difference(uv[5], uv[1]);
+    for (int axis = 0; axis < 3; axis++) begin
+      gradient_u[axis] = dd_cross_term(du1, edge2[axis], du2, edge1[axis]);
+      gradient_v[axis] = dd_cross_term(dv1, edge2[axis], dv2, edge1[axis]);
+    end
+    image_u = dd_dot(perpendicular, gradient_u);
+    image_v = dd_dot(perpendicular, gradient_v);
+
+    perpendicular_norm = $sqrt(perpendicular[0].hi * perpendicular[0].hi +
+                               perpendicular[1].hi * perpendicular[1].hi +
+                               perpendicular[2].hi * perpendicular[2].hi);
+    face_norm = $sqrt(face[0].hi * face[0].hi + face[1].hi * face[1].hi + face[2].hi * face[2].hi);
+    dir_norm =
+        $sqrt(to_real(req.dir[0]) ** 2 + to_real(req.dir[1]) ** 2 + to_real(req.dir[2]) ** 2);
+
+    if (image_u.hi == 0.0 && image_v.hi == 0.0) begin
+      detail.axis_fixed = 1'b1;
+      detail.axis_u = 1.0;
+      detail.axis_v = 0.0;
+      return;
+    end
+    scale = magnitude(image_u.hi) > magnitude(image_v.hi) ? magnitude(image_u.hi) :
+        magnitude(image_v.hi);
+    length = $sqrt((image_u.hi / scale) ** 2 + (image_v.hi / scale) ** 2);
+    detail.axis_u = image_u.hi / scale / length;
+    detail.axis_v = image_v.hi / scale / length;
+    detail.axis_components = perpendicular_norm >= pow2(-10) * face_norm * dir_norm;
+  endfunction
+
+  static function automatic string key_of(krl_hit_rsp_t rsp);
+    return $sformatf("%h", rsp);
   endfunction
 
   // FP32 position on a number line without denormals, zero at the origin
@@ -285,10 +566,103 @@ class krl_ref_model;
     return distance >= -1 && distance <= 1;
   endfunction
 
+  static function automatic int axis_code(logic [AxisW-1:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // Fields whose check needs the float64 values of one prediction
+  function automatic string compare_detail(detail_t detail, krl_hit_rsp_t expected,
+                                           krl_hit_rsp_t seen);
+    real gamma_seen, error, flipped_error, axis_u, axis_v, length;
+    if (expected.gamma_out != seen.gamma_out && !detail.gamma_exact) begin
+      gamma_seen = to_real(seen.gamma_out);
+      error = magnitude(gamma_seen - detail.gamma_value);
+      flipped_error = magnitude(gamma_seen - detail.gamma_flipped);
+      if (is_nan(
+              seen.gamma_out
+          ) || is_inf(
+              seen.gamma_out
+          ) || !(error <= detail.gamma_bound ||
+                 (detail.side_ambiguous && flipped_error <= detail.gamma_bound)))
+        return $sformatf(
+            "gamma_out 0x%h (%g), expected %g within %g",
+            seen.gamma_out,
+            gamma_seen,
+            detail.gamma_value,
+            detail.gamma_bound
+        );
+    end else if (expected.gamma_out != seen.gamma_out) begin
+      return $sformatf("gamma_out 0x%h, expected exactly 0x%h", seen.gamma_out, expected.gamma_out);
+    end
+
+    if (!en_aniso) return "";
+    if (detail.axis_fixed) begin
+      if (seen.axis_u != expected.axis_u || seen.axis_v != expected.axis_v)
+        return $sformatf(
+            "axis (0x%h, 0x%h), expected exactly (0x%h, 0x%h)",
+            seen.axis_u,
+            seen.axis_v,
+            expected.axis_u,
+            expected.axis_v
+        );
+      return "";
+    end
+    axis_u = real'(axis_code(seen.axis_u)) / real'(AxisOne);
+    axis_v = real'(axis_code(seen.axis_v)) / real'(AxisOne);
+    length = $sqrt(axis_u * axis_u + axis_v * axis_v);
+    if (magnitude(length - 1.0) > pow2(-10))
+      return $sformatf("axis (0x%h, 0x%h) has length %.6f", seen.axis_u, seen.axis_v, length);
+    if (detail.axis_components && (magnitude(
+            axis_u - detail.axis_u
+        ) > pow2(
+            -10
+        ) || magnitude(
+            axis_v - detail.axis_v
+        ) > pow2(
+            -10
+        )))
+      return $sformatf(
+          "axis (%.6f, %.6f), expected (%.6f, %.6f) within 2^-10",
+          axis_u,
+          axis_v,
+          detail.axis_u,
+          detail.axis_v
+      );
+    return "";
+  endfunction
+
+  // Counts the checks made on a response that matched, and its λ_minor statistics
+  function automatic void count_detail(detail_t detail, krl_hit_rsp_t expected, krl_hit_rsp_t seen);
+    krl_hit_rsp_t expected_minor, seen_minor;
+    if (!detail.gamma_exact) begin
+      gamma_bound_checks++;
+      if (detail.side_ambiguous) side_ambiguous_checks++;
+    end else if (en_curvature && detail.req.secondary) begin
+      gamma_exact_checks++;
+    end
+    if (!en_aniso) return;
+    if (detail.axis_fixed) axis_fixed_checks++;
+    else axis_length_checks++;
+    if (!detail.axis_fixed && detail.axis_components) axis_component_checks++;
+    if (expected.status != KrlStOk) return;
+    minor_checks++;
+    if (minor_accuracy != null && detail.minor_in_range) begin
+      expected_minor = expected;
+      expected_minor.lod = expected.lod_minor;
+      seen_minor = seen;
+      seen_minor.lod = seen.lod_minor;
+      minor_accuracy.set_regs(detail.regs);
+      minor_accuracy.record(detail.req, expected_minor, seen_minor, detail.minor_value);
+    end
+  endfunction
+
   function automatic string compare(krl_hit_rsp_t expected, krl_hit_rsp_t seen);
-    int expected_lod, seen_lod;
+    int expected_lod, seen_lod, expected_minor, seen_minor;
+    string key, reason, first_reason;
     expected_lod = code_of(expected.lod);
     seen_lod = code_of(seen.lod);
+    expected_minor = code_of(expected.lod_minor);
+    seen_minor = code_of(seen.lod_minor);
     if (seen.warp != expected.warp || seen.lane != expected.lane)
       return $sformatf(
           "warp %0d lane %0d, expected warp %0d lane %0d",
@@ -301,10 +675,6 @@ class krl_ref_model;
       return $sformatf(
           "status 0x%h, expected 0x%h (%s)", seen.status, expected.status, expected.status.name()
       );
-    if (seen.lod_minor != seen.lod)
-      return $sformatf(
-          "lod_minor %.6f differs from lod %.6f", lod_to_real(seen.lod_minor), lod_to_real(seen.lod)
-      );
     if (expected.status == KrlStOk) begin
       if (seen_lod - expected_lod > LodTolerance || expected_lod - seen_lod > LodTolerance)
         return $sformatf(
@@ -316,19 +686,71 @@ class krl_ref_model;
       return $sformatf("lod %.6f, expected exactly %.6f", real'(seen_lod) / 256.0,
                        real'(expected_lod) / 256.0);
     end
-    if (seen.axis_u != expected.axis_u || seen.axis_v != expected.axis_v)
+
+    // λ_minor follows the λ rules, and equals λ without the feature
+    if (!en_aniso) begin
+      if (seen.lod_minor != seen.lod)
+        return $sformatf(
+            "lod_minor %.6f differs from lod %.6f",
+            lod_to_real(
+                seen.lod_minor
+            ),
+            lod_to_real(
+                seen.lod
+            )
+        );
+    end else if (expected.status == KrlStOk) begin
+      if (seen_minor - expected_minor > LodTolerance || expected_minor - seen_minor > LodTolerance)
+        return $sformatf(
+            "lod_minor %.6f, expected %.6f within 1/16",
+            real'(seen_minor) / 256.0,
+            real'(expected_minor) / 256.0
+        );
+    end else if (seen_minor != expected_minor) begin
       return $sformatf(
-          "axis (0x%h, 0x%h), expected (0x%h, 0x%h)",
-          seen.axis_u,
-          seen.axis_v,
-          expected.axis_u,
-          expected.axis_v
+          "lod_minor %.6f, expected exactly %.6f",
+          real'(seen_minor) / 256.0,
+          real'(expected_minor) / 256.0
       );
+    end
+
     if (!fp32_close(expected.w_out, seen.w_out))
       return $sformatf("w_out 0x%h, expected 0x%h within 1 ulp", seen.w_out, expected.w_out);
-    if (seen.gamma_out != expected.gamma_out)
-      return $sformatf("gamma_out 0x%h, expected 0x%h", seen.gamma_out, expected.gamma_out);
-    return "";
+
+    // Bit-exact axis and γ_out unless the prediction says otherwise
+    key = key_of(expected);
+    if (!details.exists(key) || status_is_error(expected.status)) begin
+      if (seen.axis_u != expected.axis_u || seen.axis_v != expected.axis_v)
+        return $sformatf(
+            "axis (0x%h, 0x%h), expected (0x%h, 0x%h)",
+            seen.axis_u,
+            seen.axis_v,
+            expected.axis_u,
+            expected.axis_v
+        );
+      if (seen.gamma_out != expected.gamma_out)
+        return $sformatf("gamma_out 0x%h, expected 0x%h", seen.gamma_out, expected.gamma_out);
+      return "";
+    end
+
+    // Identical predictions from different hits share a key, and any of them may match.
+    foreach (details[key][i]) begin
+      reason = compare_detail(details[key][i], expected, seen);
+      if (reason == "") begin
+        count_detail(details[key][i], expected, seen);
+        return "";
+      end
+      if (i == 0) first_reason = reason;
+    end
+    return first_reason;
+  endfunction
+
+  function automatic void report_checks();
+    $display("model: features aniso %0d curvature %0d", en_aniso, en_curvature);
+    $display("model: gamma_out %0d exact and %0d bounded checks, %0d with the side undecided",
+             gamma_exact_checks, gamma_bound_checks, side_ambiguous_checks);
+    $display("model: lod_minor %0d checks, axis %0d fixed, %0d length and %0d component checks",
+             minor_checks, axis_fixed_checks, axis_length_checks, axis_component_checks);
   endfunction
 
 endclass

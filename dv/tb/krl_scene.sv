@@ -89,19 +89,7 @@ class krl_scene;
 
   // Octahedral normal, x in bits 15:0 and y in bits 31:16
   function automatic word_t oct_encode(vec_t n);
-    real sum = magnitude(n.x) + magnitude(n.y) + magnitude(n.z);
-    real px = n.x / sum;
-    real py = n.y / sum;
-    real ox = px;
-    real oy = py;
-    logic signed [OctW-1:0] sx, sy;
-    if (n.z < 0) begin
-      ox = (1.0 - magnitude(py)) * (px >= 0 ? 1.0 : -1.0);
-      oy = (1.0 - magnitude(px)) * (py >= 0 ? 1.0 : -1.0);
-    end
-    sx = OctW'($rtoi(ox * 32767.0 + (ox >= 0 ? 0.5 : -0.5)));
-    sy = OctW'($rtoi(oy * 32767.0 + (oy >= 0 ? 0.5 : -0.5)));
-    return {sy, sx};
+    return krl_cases::oct_encode(n.x, n.y, n.z);
   endfunction
 
   // Descriptors
@@ -387,18 +375,11 @@ class krl_scene;
     );
   endfunction
 
-  function automatic krl_hit_item mirror_hit();
-    krl_hit_item item = new();
-    int unsigned ring = $urandom_range(MirrorRings - 1);
-    int unsigned sector = $urandom_range(MirrorSectors - 1);
-    int unsigned half = $urandom_range(1);
-    int unsigned facet = ring * MirrorSectors + sector;
-    longint unsigned triangle = 64'(facet * 2 + half);
-    vec_t p[3], hit, origin, d;
-    real a, b, t, w, gamma, u[3], v[3];
-    word_t normals[3];
-
-    if (half == 0) begin
+  function automatic void mirror_triangle(int unsigned triangle, output vec_t p[3]);
+    int unsigned facet = triangle / 2;
+    int unsigned ring = facet / MirrorSectors;
+    int unsigned sector = facet % MirrorSectors;
+    if (triangle % 2 == 0) begin
       p[0] = sphere_point(ring, sector);
       p[1] = sphere_point(ring + 1, sector);
       p[2] = sphere_point(ring, (sector + 1) % MirrorSectors);
@@ -407,6 +388,35 @@ class krl_scene;
       p[1] = sphere_point(ring, (sector + 1) % MirrorSectors);
       p[2] = sphere_point(ring + 1, sector);
     end
+  endfunction
+
+  // Normals point out of the sphere.
+  function automatic logic [AddrW-1:0] mirror_record(int unsigned triangle, vec_t p[3]);
+    logic [AddrW-1:0] address = FixedRecordRegion + 48'h10_0000 + AddrW'(triangle) * RecordSize;
+    real u[3], v[3];
+    word_t normals[3];
+    if (!fixed_record_written.exists(64'(address))) begin
+      for (int k = 0; k < 3; k++) begin
+        u[k] = $atan2(p[k].y, p[k].x) / 6.283185307179586;
+        v[k] = p[k].z / MirrorRadius;
+        normals[k] = oct_encode(unit(p[k]));
+      end
+      write_record(address, u, v, normals, 0);
+      fixed_record_written[64'(address)] = 1;
+    end
+    return address;
+  endfunction
+
+  function automatic krl_hit_item mirror_hit();
+    krl_hit_item item = new();
+    int unsigned ring = $urandom_range(MirrorRings - 1);
+    int unsigned sector = $urandom_range(MirrorSectors - 1);
+    int unsigned half = $urandom_range(1);
+    int unsigned triangle = (ring * MirrorSectors + sector) * 2 + half;
+    vec_t p[3], hit, origin, d;
+    real a, b, t, w, gamma;
+
+    mirror_triangle(triangle, p);
     set_positions(item, p);
     do begin
       a = uniform(0, 1);
@@ -428,17 +438,106 @@ class krl_scene;
     item.req.t = to_fp32(t);
     item.req.secondary = 1;
     item.req.tex_id = pick_texture();
+    item.req.rec_addr = mirror_record(triangle, p);
+    assign_lane(item);
+    return item;
+  endfunction
 
-    item.req.rec_addr = FixedRecordRegion + 48'h10_0000 + AddrW'(triangle) * RecordSize;
-    if (!fixed_record_written.exists(64'(item.req.rec_addr))) begin
-      for (int k = 0; k < 3; k++) begin
-        u[k] = $atan2(p[k].y, p[k].x) / 6.283185307179586;
-        v[k] = p[k].z / MirrorRadius;
-        normals[k] = oct_encode(unit(p[k]));
+  // Nearest mesh triangle along a ray, as the block's FP32 vertices place it
+  function automatic bit mirror_trace(vec_t origin, vec_t d, output int unsigned nearest,
+                                      output real nearest_t, output vec_t face_normal);
+    vec_t p[3], e1, e2, h, s, q;
+    real det, u, v, t;
+    nearest_t = 1.0e30;
+    nearest = 0;
+    face_normal = vec(0, 0, 0);
+    for (int unsigned triangle = 0; triangle < 2 * MirrorRings * MirrorSectors; triangle++) begin
+      mirror_triangle(triangle, p);
+      for (int k = 0; k < 3; k++)
+      p[k] =
+          vec(from_fp32(to_fp32(p[k].x)), from_fp32(to_fp32(p[k].y)), from_fp32(to_fp32(p[k].z)));
+      e1  = sub(p[1], p[0]);
+      e2  = sub(p[2], p[0]);
+      h   = cross_product(d, e2);
+      det = dot(e1, h);
+      if (magnitude(det) < 1.0e-12) continue;
+      s = sub(origin, p[0]);
+      u = dot(s, h) / det;
+      if (u < 0.0 || u > 1.0) continue;
+      q = cross_product(s, e1);
+      v = dot(d, q) / det;
+      if (v < 0.0 || u + v > 1.0) continue;
+      t = dot(e2, q) / det;
+      if (t > 1.0e-4 && t < nearest_t) begin
+        nearest_t = t;
+        nearest = triangle;
+        face_normal = unit(cross_product(e1, e2));
       end
-      write_record(item.req.rec_addr, u, v, normals, 0);
-      fixed_record_written[64'(item.req.rec_addr)] = 1;
     end
+    return nearest_t < 1.0e30;
+  endfunction
+
+  // Hit of a ray from origin along unit d on the mesh, with the cone at the origin
+  function automatic krl_hit_item mirror_hit_along(vec_t origin, vec_t d, fp32_t w, fp32_t gamma,
+                                                   output vec_t hit, output vec_t face_normal);
+    krl_hit_item item;
+    vec_t p[3];
+    int unsigned triangle;
+    real t;
+    if (!mirror_trace(origin, d, triangle, t, face_normal)) return null;
+    item = new();
+    mirror_triangle(triangle, p);
+    set_positions(item, p);
+    set_direction(item, d);
+    hit = add(origin, scale(d, t));
+    item.req.w = w;
+    item.req.gamma = gamma;
+    item.req.t = to_fp32(t);
+    item.req.secondary = 1;
+    item.req.tex_id = pick_texture();
+    item.req.rec_addr = mirror_record(triangle, p);
+    assign_lane(item);
+    return item;
+  endfunction
+
+  // Flat mirror far from the origin, every vertex normal the same encoding
+  function automatic krl_hit_item flat_mirror_hit();
+    krl_hit_item item = new();
+    vec_t center, axis_a, axis_b, normal, tangent, p[3], d;
+    real size, cosine, sine, u[3], v[3];
+    word_t normals[3];
+
+    center = scale(random_unit(), log_uniform(6, 12));
+    axis_a = random_unit();
+    axis_b = random_unit();
+    axis_b = unit(sub(axis_b, scale(axis_a, dot(axis_b, axis_a))));
+    normal = cross_product(axis_a, axis_b);
+    size = log_uniform(-8, 2);
+    p[0] = center;
+    p[1] = add(center, scale(axis_a, size));
+    p[2] = add(center,
+               scale(add(scale(axis_a, uniform(-0.5, 1.5)), axis_b), size * log_uniform(-3, 0)));
+    set_positions(item, p);
+
+    cosine = uniform(0.05, 1.0);
+    sine = $sqrt(1.0 - cosine * cosine);
+    tangent = unit(add(scale(axis_a, uniform(-1, 1)), scale(axis_b, uniform(-1, 1))));
+    d = add(scale(normal, coin() ? cosine : -cosine), scale(tangent, sine));
+    set_direction(item, d);
+
+    item.req.w = to_fp32(log_uniform(-12, -2) * (chance(0.1) ? -1.0 : 1.0));
+    item.req.gamma = to_fp32(log_uniform(-14, -4) * (coin() ? 1.0 : -1.0));
+    item.req.t = to_fp32(log_uniform(-2, 8));
+    item.req.secondary = 1;
+    item.req.tex_id = pick_texture();
+
+    normals[0] = oct_encode(coin() ? normal : scale(normal, -1.0));
+    normals[1] = normals[0];
+    normals[2] = normals[0];
+    u = '{0.0, 1.0, uniform(-0.5, 1.5)};
+    v = '{0.0, 0.0, log_uniform(-3, 0)};
+    item.req.rec_addr = new_record_address();
+    write_record(item.req.rec_addr, u, v, normals, 0);
     assign_lane(item);
     return item;
   endfunction

@@ -18,6 +18,7 @@ task automatic release_reset(int unsigned cycles);
 endtask
 
 task automatic start();
+  scoreboard.model.set_cfg(Cfg);
   knobs.read_plusargs();
   $display("krl_tb: %s", knobs.describe());
   release_reset(10);
@@ -79,6 +80,11 @@ task automatic finish_test();
   report_memory();
   if (knobs.test_name == "accuracy" && !scoreboard.accuracy.report())
     tb_error("accuracy targets not met");
+  scoreboard.model.report_checks();
+  if (scoreboard.model.minor_accuracy != null) begin
+    $display("lod_minor statistics follow.");
+    if (!scoreboard.model.minor_accuracy.report()) tb_error("lod_minor accuracy targets not met");
+  end
   if (error_count == 0) $display("PASS %s", knobs.test_name);
   else $display("FAIL %s (%0d errors)", knobs.test_name, error_count);
   $finish;
@@ -205,6 +211,7 @@ endtask
 
 task automatic test_accuracy();
   knobs.hits = 100000;
+  if (Cfg.en_aniso) scoreboard.model.minor_accuracy = new();
   start();
   for (int sent = 0; sent < knobs.hits; sent += 1000) begin
     queue_hits(1000);
@@ -565,6 +572,134 @@ task automatic test_throughput(bit burst);
     tb_error("throughput: descriptor hit rate below 90%");
 endtask
 
+// Directed case by name
+function automatic krl_hit_item named_case(string wanted);
+  for (int unsigned index = 0; index < krl_cases::count(); index++)
+  if (krl_cases::name(index) == wanted) return case_hit(index);
+  tb_error($sformatf("no directed case %s", wanted));
+  return null;
+endfunction
+
+// Reflected rays on the mirror mesh, each carrying the model's outgoing cone to the next hit
+task automatic queue_mirror_chain(krl_ref_model chain_model, ref int unsigned from_inside,
+                                  ref int unsigned from_outside);
+  krl_scene::vec_t origin, d, hit, normal;
+  krl_hit_item  item;
+  krl_hit_rsp_t cone;
+  desc_words_t  desc;
+  fp32_t w, gamma;
+  if (chance(0.5)) origin = scene.scale(scene.random_unit(), scene.MirrorRadius * uniform(0, 0.5));
+  else origin = scene.scale(scene.random_unit(), scene.MirrorRadius * uniform(2, 4));
+  d = scene.unit(scene.sub(scene.scale(scene.random_unit(), scene.MirrorRadius * 0.7), origin));
+  w = to_fp32(log_uniform(-10, -4));
+  gamma = to_fp32(log_uniform(-12, -7) * (coin() ? 1.0 : -1.0));
+  for (int bounce = 0; bounce < 4; bounce++) begin
+    item = scene.mirror_hit_along(origin, d, w, gamma, hit, normal);
+    if (item == null) break;
+    if (scene.dot(d, hit) > 0.0) from_inside++;
+    else from_outside++;
+    send_queue.push_back(item);
+
+    // The next hit starts at this one with the cone the block must return.
+    memory.read_record(item.req.rec_addr, item.record);
+    desc = scene.desc_for(item.req.tex_id);
+    cone = chain_model.predict(item.req, item.record, desc, 0, 0, regs_shadow);
+    if (status_is_error(cone.status)) break;
+    w = cone.w_out;
+    gamma = cone.gamma_out;
+    d = scene.sub(d, scene.scale(normal, 2.0 * scene.dot(d, normal)));
+    origin = hit;
+  end
+endtask
+
+task automatic test_cone_mirror();
+  krl_ref_model chain_model = new();
+  int unsigned from_inside = 0, from_outside = 0;
+  knobs.hits = 1600;
+  knobs.scene = krl_knobs::SceneMirror;
+  knobs.rsp_stall = 0.1;
+  start();
+  chain_model.set_cfg(Cfg);
+
+  // Single hits from both sides, then chains of reflections
+  queue_hits(knobs.hits / 2);
+  while (send_queue.size() < knobs.hits) queue_mirror_chain(chain_model, from_inside, from_outside);
+  send_queue.push_back(named_case("sphere_convex"));
+  send_queue.push_back(named_case("sphere_concave_focus"));
+  send_queue.push_back(named_case("sphere_past_focus"));
+  send_queue.push_back(named_case("world_single_point"));
+  drain();
+  $display("cone_mirror: chained hits %0d from inside and %0d from outside, %0d past their focus",
+           from_inside, from_outside, scoreboard.past_focus);
+  if (from_inside == 0 || from_outside == 0)
+    tb_error("cone_mirror: a side of the mirror was never hit");
+  if (scoreboard.past_focus == 0) tb_error("cone_mirror: no cone returned past its focus");
+  if (Cfg.en_curvature && scoreboard.model.gamma_bound_checks < knobs.hits / 2)
+    tb_error($sformatf(
+             "cone_mirror: only %0d gamma_out values checked against the curvature term",
+             scoreboard.model.gamma_bound_checks
+             ));
+endtask
+
+task automatic test_cone_flat();
+  krl_hit_item item;
+  knobs.hits = 1600;
+  knobs.rsp_stall = 0.1;
+  start();
+  for (int i = 0; i < knobs.hits; i++) begin
+    if (i % 2 == 0) begin
+      item = scene.plane_hit();
+      item.req.secondary = 1;
+    end else item = scene.flat_mirror_hit();
+    send_queue.push_back(item);
+    if (i % 64 == 0) begin
+      send_queue.push_back(named_case("flat_mirror_far_front"));
+      send_queue.push_back(named_case("flat_mirror_far_back"));
+    end
+  end
+  drain();
+  if (Cfg.en_curvature && (scoreboard.model.gamma_exact_checks < knobs.hits * 3 / 4 ||
+                           scoreboard.model.gamma_bound_checks != 0))
+    tb_error($sformatf(
+             "cone_flat: %0d bit-exact and %0d bounded gamma_out checks",
+             scoreboard.model.gamma_exact_checks,
+             scoreboard.model.gamma_bound_checks
+             ));
+endtask
+
+task automatic test_aniso_random();
+  string named[$] = '{
+      "minor_ratio_inside",
+      "minor_ratio_beyond",
+      "minor_ratio_far_beyond",
+      "minor_ratio_small",
+      "minor_saturate_high",
+      "minor_saturate_low",
+      "grazing_at_clamp",
+      "grazing_below_clamp",
+      "ray_in_plane",
+      "axis_straight_on",
+      "axis_diagonal",
+      "uv_collinear",
+      "world_collinear",
+      "cone_at_focus"
+  };
+  knobs.hits = 20000;
+  knobs.rsp_stall = 0.1;
+  if (Cfg.en_aniso) scoreboard.model.minor_accuracy = new();
+  start();
+  for (int sent = 0; sent < knobs.hits; sent += 1000) begin
+    queue_hits(1000);
+    foreach (named[i]) send_queue.push_back(named_case(named[i]));
+    while (send_queue.size() > 200) @(posedge clk);
+  end
+  drain();
+  if (Cfg.en_aniso && scoreboard.model.axis_component_checks < knobs.hits / 2)
+    tb_error(
+        $sformatf(
+        "aniso_random: only %0d axis directions checked", scoreboard.model.axis_component_checks));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -583,6 +718,9 @@ task automatic run_test(string name);
     "desc_races": test_desc_races();
     "throughput": test_throughput(0);
     "throughput_burst": test_throughput(1);
+    "cone_mirror": test_cone_mirror();
+    "cone_flat": test_cone_flat();
+    "aniso_random": test_aniso_random();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

@@ -14,6 +14,7 @@ module krl_ref_model_tb;
   localparam int NumRandomTriangles = 4000;
 
   krl_ref_model model;
+  krl_ref_model full;
   int errors = 0;
   int checks = 0;
 
@@ -454,8 +455,272 @@ module krl_ref_model_tb;
     check(accuracy.fine == 2, "saturated targets");
   endtask
 
+  function automatic krl_hit_rsp_t full_response(string wanted, krl_lod_regs_t regs);
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    load(wanted, req, rec_words, desc_words);
+    return full.predict(req, rec_words, desc_words, 0, 0, regs);
+  endfunction
+
+  function automatic bit near(real a, real b, real tolerance);
+    return a - b <= tolerance && b - a <= tolerance;
+  endfunction
+
+  // Curvature on spheres and flat mirrors
+  task automatic test_curvature();
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_hit_rsp_t rsp;
+    real normal[3], center[3], radius, sign;
+
+    rsp = full_response("sphere_convex", default_regs());
+    check(full.last_kappa == 0.5, $sformatf("sphere_convex: kappa %g", full.last_kappa));
+    check(rsp.gamma_out == krl_cases::f32(0.083984375), $sformatf(
+          "sphere_convex: gamma_out 0x%h", rsp.gamma_out));
+    rsp = full_response("sphere_concave_focus", default_regs());
+    check(full.last_kappa == -0.5, $sformatf("sphere_concave_focus: kappa %g", full.last_kappa));
+    check(rsp.w_out == krl_cases::f32(0.0703125) && rsp.gamma_out == krl_cases::f32(-0.06640625),
+          $sformatf("sphere_concave_focus: cone 0x%h 0x%h", rsp.w_out, rsp.gamma_out));
+    rsp = full_response("sphere_past_focus", default_regs());
+    check(full.last_kappa == -0.5, $sformatf("sphere_past_focus: kappa %g", full.last_kappa));
+    check(rsp.w_out == krl_cases::f32(-0.0625) && rsp.gamma_out == krl_cases::f32(-0.00390625),
+          $sformatf("sphere_past_focus: cone 0x%h 0x%h", rsp.w_out, rsp.gamma_out));
+
+    // Octants of spheres away from the origin, hit from outside and inside
+    for (int i = 0; i < 200; i++) begin
+      krl_cases::fill(0, case_name_scratch, req, rec_words, desc_words);
+      radius = pow2($urandom_range(6) - 3);
+      for (int axis = 0; axis < 3; axis++) center[axis] = real'($signed(8'($urandom))) / 16.0;
+      sign = i % 2 == 0 ? 1.0 : -1.0;
+      for (int vertex = 0; vertex < 3; vertex++) begin
+        for (int axis = 0; axis < 3; axis++)
+        req.pos[vertex][axis] =
+            krl_cases::f32(center[axis] + (axis == vertex ? sign * radius : 0.0));
+        rec_words[6+vertex] = krl_cases::oct_encode(
+            vertex == 0 ? sign : 0.0, vertex == 1 ? sign : 0.0, vertex == 2 ? sign : 0.0);
+      end
+      // Outward normals are sign·(1, 1, 1), so d = that direction hits the inside.
+      for (int axis = 0; axis < 3; axis++) req.dir[axis] = krl_cases::f32(i % 4 < 2 ? sign : -sign);
+      void'(full.predict(req, rec_words, desc_words, 0, 0, default_regs()));
+      check(full.last_kappa == (i % 4 < 2 ? -1.0 : 1.0) / radius, $sformatf(
+            "sphere radius %g: kappa %g", radius, full.last_kappa));
+    end
+
+    // Equal normals give γ exactly, far from the origin and from either side
+    rsp = full_response("flat_mirror_far_front", default_regs());
+    check(rsp.gamma_out == krl_cases::f32(pow2(-9)), $sformatf(
+          "flat_mirror_far_front: gamma_out 0x%h", rsp.gamma_out));
+    rsp = full_response("flat_mirror_far_back", default_regs());
+    check(rsp.gamma_out == krl_cases::f32(-pow2(-9)), $sformatf(
+          "flat_mirror_far_back: gamma_out 0x%h", rsp.gamma_out));
+    krl_ref_model::oct_decode(krl_cases::oct_encode(1.0, -1.0, 0.0), normal);
+    check(near(normal[0], $sqrt(0.5), pow2(-15)) && near(normal[1], -$sqrt(0.5), pow2(-15)) && near(
+          normal[2], 0.0, pow2(-15)), "oct_encode (1, -1, 0)");
+
+    // Every vertex at one point: D = 0, κ = 0, no footprint shape
+    rsp = full_response("world_single_point", default_regs());
+    check(rsp.status == KrlStWorldDegen && rsp.gamma_out == krl_cases::f32(pow2(-8)
+          ) && rsp.lod_minor == rsp.lod && rsp.axis_u == 16'h4000 && rsp.axis_v == 0, $sformatf(
+          "world_single_point: %p", rsp));
+
+    // Round trips of the encoder stay within a code of the normal
+    for (int i = 0; i < 2000; i++) begin
+      real n[3], length;
+      do begin
+        for (int axis = 0; axis < 3; axis++) n[axis] = real'($signed($urandom)) / 2147483648.0;
+        length = $sqrt(n[0] * n[0] + n[1] * n[1] + n[2] * n[2]);
+      end while (length < 0.01 || length > 1.0);
+      krl_ref_model::oct_decode(krl_cases::oct_encode(n[0], n[1], n[2]), normal);
+      check((normal[0] * n[0] + normal[1] * n[1] + normal[2] * n[2]) / length > 1.0 - pow2(-26),
+            $sformatf("oct_encode (%g, %g, %g)", n[0], n[1], n[2]));
+    end
+  endtask
+
+  string case_name_scratch;
+
+  // λ_minor from the unclamped sum
+  task automatic test_minor();
+    krl_hit_rsp_t rsp;
+    krl_lod_regs_t regs;
+    real base;
+    base = log2(15.0) - 1.5;
+    regs = default_regs();
+    rsp  = full_response("minor_ratio_small", regs);
+    check(near(full.last_lod_minor_exact, base, 1.0e-9) && rsp.lod_minor == lod_code(base),
+          $sformatf("minor_ratio_small: %.9f", full.last_lod_minor_exact));
+    rsp = full_response("minor_ratio_inside", regs);
+    check(near(full.last_lod_minor_exact, base, 1.0e-9) && rsp.lod_minor == lod_code(base),
+          $sformatf("minor_ratio_inside: %.9f", full.last_lod_minor_exact));
+    check(full.last_lod_exact - base > 3.99999 && full.last_lod_exact - base < 4.0,
+          "minor_ratio_inside: not just inside 16:1");
+    rsp = full_response("minor_ratio_beyond", regs);
+    check(near(full.last_lod_minor_exact, full.last_lod_exact - 4.0, 1.0e-12
+          ) && full.last_lod_exact - base > 4.0, "minor_ratio_beyond");
+    rsp = full_response("minor_ratio_far_beyond", regs);
+    check(near(full.last_lod_minor_exact, base + log2(4097.0) / 2.0 - 4.0, 1.0e-9), $sformatf(
+          "minor_ratio_far_beyond: %.9f", full.last_lod_minor_exact));
+    rsp = full_response("grazing_below_clamp", regs);
+    check(near(full.last_lod_minor_exact, base + 10.0 - 4.0, 1.0e-9),
+          "grazing_below_clamp: lod_minor at the n.d clamp");
+    rsp = full_response("minor_saturate_high", regs);
+    check(rsp.lod == 14'sh1fff && rsp.lod_minor == 14'sh1fff, "minor_saturate_high");
+    rsp = full_response("minor_saturate_low", regs);
+    check(rsp.lod == lod_code(full.last_lod_exact
+          ) && full.last_lod_exact > -30.0 && rsp.lod_minor == 14'sh2000, $sformatf(
+          "minor_saturate_low: %p", rsp));
+    regs.lod_min = 14'sh02c0;
+    rsp = full_response("minor_ratio_small", regs);
+    check(rsp.lod_minor == 14'sh02c0 && rsp.lod == lod_code(base + 0.5), "lod_minor at LOD_MIN");
+
+    // A positive n.d clamp lifts λ_minor above λ.
+    regs = default_regs();
+    regs.nd_clamp = 14'sh0100;
+    rsp = full_response("minor_ratio_small", regs);
+    check(near(full.last_lod_minor_exact, full.last_lod_exact + 1.0, 1.0e-12), "nd_clamp +1");
+
+    // Errors and degenerate footprints
+    rsp = full_response("nan_w", default_regs());
+    check(rsp.lod_minor == 14'sh1fff && rsp.axis_u == 0 && rsp.axis_v == 0, "error footprint");
+    rsp = full_response("uv_collinear", default_regs());
+    check(rsp.lod_minor == rsp.lod && rsp.axis_u == 16'h4000 && rsp.axis_v == 0,
+          "uv degenerate footprint");
+    rsp = full_response("cone_at_focus", default_regs());
+    check(rsp.lod_minor == rsp.lod && rsp.lod == 14'sh2000, "focus footprint");
+  endtask
+
+  // Major axis against the B1, B2 formula
+  task automatic test_axis();
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_hit_rsp_t rsp;
+    real e1[3], e2[3], d[3], uv[6], de1, de2, e11, e12, e22, b1, b2, au, av, length;
+
+    rsp = full_response("axis_straight_on", default_regs());
+    check(rsp.status == KrlStOk && rsp.axis_u == 16'h4000 && rsp.axis_v == 0, $sformatf(
+          "axis_straight_on: 0x%h 0x%h", rsp.axis_u, rsp.axis_v));
+    rsp = full_response("axis_diagonal", default_regs());
+    check(rsp.axis_u == 16'd11585 && rsp.axis_v == 16'd11585, $sformatf(
+          "axis_diagonal: 0x%h 0x%h", rsp.axis_u, rsp.axis_v));
+    load("axis_diagonal", req, rec_words, desc_words);
+    rec_words[2] = krl_cases::f32(0.0);
+    rec_words[3] = krl_cases::f32(-0.5);
+    rec_words[4] = krl_cases::f32(2.0);
+    rec_words[5] = krl_cases::f32(0.0);
+    req.dir[1] = krl_cases::f32(0.0);
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.axis_u == 0 && rsp.axis_v == 16'hc000, $sformatf(
+          "axis of a rotated map: 0x%h 0x%h", rsp.axis_u, rsp.axis_v));
+
+    // Well-conditioned random hits, where the plain formula is accurate
+    for (int i = 0; i < 2000; i++) begin
+      krl_cases::fill(0, case_name_scratch, req, rec_words, desc_words);
+      for (int vertex = 0; vertex < 3; vertex++)
+      for (int axis = 0; axis < 3; axis++)
+      req.pos[vertex][axis] = krl_cases::f32(dyadic(-4, 2) * (coin_flip() ? 1.0 : -1.0));
+      for (int axis = 0; axis < 3; axis++)
+      req.dir[axis] = krl_cases::f32(dyadic(-4, 2) * (coin_flip() ? 1.0 : -1.0));
+      for (int k = 0; k < 6; k++) rec_words[k] = krl_cases::f32(dyadic(-6, 0));
+      rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+      for (int axis = 0; axis < 3; axis++) begin
+        e1[axis] = krl_ref_model::to_real(req.pos[1][axis]) -
+            krl_ref_model::to_real(req.pos[0][axis]);
+        e2[axis] = krl_ref_model::to_real(req.pos[2][axis]) -
+            krl_ref_model::to_real(req.pos[0][axis]);
+        d[axis] = krl_ref_model::to_real(req.dir[axis]);
+      end
+      for (int k = 0; k < 6; k++) uv[k] = krl_ref_model::to_real(rec_words[k]);
+      de1 = d[0] * e1[0] + d[1] * e1[1] + d[2] * e1[2];
+      de2 = d[0] * e2[0] + d[1] * e2[1] + d[2] * e2[2];
+      e11 = e1[0] * e1[0] + e1[1] * e1[1] + e1[2] * e1[2];
+      e12 = e1[0] * e2[0] + e1[1] * e2[1] + e1[2] * e2[2];
+      e22 = e2[0] * e2[0] + e2[1] * e2[1] + e2[2] * e2[2];
+      b1 = de1 * e22 - de2 * e12;
+      b2 = de2 * e11 - de1 * e12;
+      au = (uv[2] - uv[0]) * b1 + (uv[4] - uv[0]) * b2;
+      av = (uv[3] - uv[1]) * b1 + (uv[5] - uv[1]) * b2;
+      length = $sqrt(au * au + av * av);
+      if (rsp.status != KrlStOk || length < 1.0e-6 * (e11 + e22) * (e11 + e22)) continue;
+      check(near(full.last_axis[0], au / length, 1.0e-6) && near(
+            full.last_axis[1], av / length, 1.0e-6), $sformatf(
+            "axis (%g, %g), formula (%g, %g)",
+            full.last_axis[0],
+            full.last_axis[1],
+            au / length,
+            av / length
+            ));
+    end
+  endtask
+
+  function automatic bit coin_flip();
+    return $urandom_range(1) != 0;
+  endfunction
+
+  // compare() with both features
+  task automatic test_compare_features();
+    krl_hit_rsp_t expected, seen;
+    real bound;
+    int  code;
+
+    expected = full_response("sphere_convex", default_regs());
+    seen = expected;
+    check(full.compare(expected, seen) == "", "sphere_convex with itself");
+    seen.gamma_out = expected.gamma_out + 32'd8;
+    check(full.compare(expected, seen) == "", "gamma_out 8 ulp inside the bound rejected");
+    seen.gamma_out = expected.gamma_out + 32'h0000_2000;
+    check(full.compare(expected, seen) != "", "gamma_out 2^-10 relative accepted");
+    seen = expected;
+    seen.lod_minor = expected.lod_minor + 16;
+    check(full.compare(expected, seen) == "", "lod_minor +1/16 rejected");
+    seen.lod_minor = expected.lod_minor - 17;
+    check(full.compare(expected, seen) != "", "lod_minor -17/256 accepted");
+    expected = full_response("generic", default_regs());
+    seen = expected;
+    code = int'($signed(expected.axis_u));
+    seen.axis_u = 16'(code + 20);
+    check(full.compare(expected, seen) != "", "axis 20 codes long accepted");
+    seen.axis_u = 16'(code + 8);
+    seen.axis_v = 16'(int'($signed(expected.axis_v)) - 8);
+    check(full.compare(expected, seen) == "", "axis 8 codes rotated rejected");
+    seen.axis_u = expected.axis_v;
+    seen.axis_v = expected.axis_u;
+    check(expected.axis_u == expected.axis_v || full.compare(expected, seen) != "",
+          "axis swapped accepted");
+
+    expected = full_response("flat_mirror_far_front", default_regs());
+    seen = expected;
+    seen.gamma_out[0] ^= 1'b1;
+    check(full.compare(expected, seen) != "", "flat mirror: gamma_out one ulp off accepted");
+
+    expected = full_response("axis_straight_on", default_regs());
+    seen = expected;
+    seen.axis_u = 16'h3fff;
+    check(full.compare(expected, seen) != "", "straight on: axis one code off accepted");
+
+    expected = full_response("uv_repeated", default_regs());
+    seen = expected;
+    seen.lod_minor = expected.lod_minor + 1;
+    check(full.compare(expected, seen) != "", "degenerate: lod_minor off accepted");
+    expected = full_response("nan_t", default_regs());
+    seen = expected;
+    seen.axis_u = 16'h4000;
+    check(full.compare(expected, seen) != "", "error: axis not zero accepted");
+
+    // Without the features the old fields stand.
+    expected = case_response("sphere_convex", default_regs());
+    check(expected.gamma_out == krl_cases::f32(pow2(-7)
+          ) && expected.axis_u == 0 && expected.lod_minor == expected.lod,
+          "sphere_convex without the features");
+    full.report_checks();
+  endtask
+
   initial begin
     model = new();
+    model.set_cfg(KrlCfgMin);
+    full = new();
+    full.set_cfg(KrlCfgFull);
     test_right_triangles();
     test_closed_form_cases();
     test_cases();
@@ -463,6 +728,10 @@ module krl_ref_model_tb;
     test_w_out();
     test_compare();
     test_accuracy();
+    test_curvature();
+    test_minor();
+    test_axis();
+    test_compare_features();
     $display("krl_ref_model_tb: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
