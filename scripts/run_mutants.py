@@ -75,7 +75,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("ids", nargs="*")
-    args = parser.parse_args()
+    args = parser.parse_intermixed_args()
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 

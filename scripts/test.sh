@@ -1,22 +1,33 @@
 #!/usr/bin/env bash
-# Unit testbenches, then the top-level tests, with one closing count
+# Unit testbenches, then the top-level tests of the default and the minimal build, with one
+# closing count
 set -uo pipefail
-out=${1:-build}
+out=${1:-build/test}
 mkdir -p "$out"
-dv/run_units.sh "$out/unit" | tee "$out/units.txt"
-dv/run_tests.sh "$out/tb" | tee "$out/tests.txt"
-unit_pass=$(grep -c '^PASS' "$out/units.txt")
-unit_fail=$(grep -c '^FAIL' "$out/units.txt")
-top_line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/tests.txt" | tail -1)
-if [ -z "$top_line" ]; then
-  echo "top-level tests printed no count"
-  top_pass=0
-  top_fail=1
-else
-  top_pass=$(sed -E 's/^([0-9]+) passed.*/\1/' <<<"$top_line")
-  top_fail=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$top_line")
-fi
-passed=$((unit_pass + top_pass))
-failed=$((unit_fail + top_fail))
+dv/run_units.sh "$out/unit" >"$out/units.txt" 2>&1 &
+units_pid=$!
+dv/run_tests.sh "$out/tb_default" >"$out/tests_default.txt" 2>&1 &
+default_pid=$!
+KRL_CFG=KrlCfgMin dv/run_tests.sh "$out/tb_min" >"$out/tests_min.txt" 2>&1 &
+min_pid=$!
+wait "$units_pid" "$default_pid" "$min_pid"
+
+passed=0
+failed=0
+cat "$out/units.txt"
+passed=$((passed + $(grep -c '^PASS' "$out/units.txt")))
+failed=$((failed + $(grep -c '^FAIL' "$out/units.txt")))
+for build in default min; do
+  echo "top-level tests, $build build:"
+  sed 's/^/  /' "$out/tests_$build.txt"
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/tests_$build.txt" | tail -1)
+  if [ -z "$line" ]; then
+    echo "  no count from the $build build"
+    failed=$((failed + 1))
+    continue
+  fi
+  passed=$((passed + $(sed -E 's/^([0-9]+) passed.*/\1/' <<<"$line")))
+  failed=$((failed + $(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$line")))
+done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
