@@ -78,11 +78,16 @@ module krl_geom_pos
   localparam int unsigned FqCycle = FCycle + SopLat;
   localparam int unsigned CurvLatency = FqCycle + SopLat + 2;
 
-  // Anisotropy: d.e1, d.e2 and the Gram matrix beside the cross product, then B1, B2 and a scale
-  localparam int unsigned GramCycle = CrossCycle;
-  localparam int unsigned WeightCycle = GramCycle + SopLat + 1;
-  localparam int unsigned ScaleCycle = WeightCycle + SopLat + 2;
-  localparam int unsigned AxisLatency = ScaleCycle + 2;
+  // Anisotropy: u = d x e2 and v = e1 x d beside the cross product, then the low parts of
+  // u, v and c, then B1 = u.c, B2 = v.c and a scale
+  localparam int unsigned SideCycle = CrossCycle;
+  localparam int unsigned EdgeLineCycle = SideCycle + 1;
+  localparam int unsigned ResidueCycle = SideCycle + SopLat;
+  localparam int unsigned WeightCycle = ResidueCycle + SopLat + 1;
+  localparam int unsigned ScaleCycle = WeightCycle + SopLat + 1;
+  // The logarithm line needs two slots once a feature lengthens the phase, so the axis
+  // weights wait one hit longer than they must.
+  localparam int unsigned AxisLatency = ScaleCycle + 3;
 
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
     return a > b ? a : b;
@@ -100,7 +105,7 @@ module krl_geom_pos
 
   localparam int unsigned DirSlot = slot_for(LineLoadCycle, DotCycle);
   localparam int unsigned DirOutSlot = slot_for(LineLoadCycle, Latency);
-  localparam int unsigned DirGramSlot = slot_for(LineLoadCycle, GramCycle + 1);
+  localparam int unsigned DirSideSlot = slot_for(LineLoadCycle, SideCycle + 1);
   localparam int unsigned DirLast = max_of(DirSlot, Cfg.en_curvature ? DirOutSlot : 0);
   localparam int unsigned BaseSlot = slot_for(BaseCycle, Latency);
   localparam int unsigned CtxSlot = slot_for(LineLoadCycle, Latency);
@@ -489,96 +494,172 @@ module krl_geom_pos
   fp32_t axis_b1, axis_b2;
 
   if (Cfg.en_aniso) begin : g_aniso
+    localparam int unsigned SideTerms = 4;
+    localparam int unsigned LowTerms = SideTerms + 1;
+    localparam int unsigned CrossLowTerms = CrossTerms + 1;
+    localparam int unsigned WeightTerms = 3 * NumAxes;
+    localparam int unsigned EdgeSlot = slot_for(EdgeLineCycle, ResidueCycle);
+    localparam int unsigned B1Slot = slot_for(ResidueCycle + 1, WeightCycle);
+    localparam int unsigned B2Slot = slot_for(ResidueCycle + 1, WeightCycle + 1);
     localparam int unsigned BOutSlot = slot_for(ScaleCycle, Latency);
 
-    // d.e from the exact edges sees only the in-plane part of d, so a ray close to the normal
-    // keeps its relative accuracy. d.e1, e1.e2 and e2.e2 on odd cycles, d.e2 and e1.e1 on even.
-    pair_t [NumAxes-1:0] gram_edge;
-    fp32_t [2*NumAxes-1:0] dir_edge_a, dir_edge_b;
-    fp32_t [NumAxes-1:0] gram_first, gram_second, gram_third;
-    fp32_t dir_edge, gram_mixed, gram_other;
+    // We use B1 = (d x e2).c and B2 = (e1 x d).c, which equal the Gram forms. The Gram
+    // forms cancel on thin triangles, and any FP32 rounding of c or of d x e lets the
+    // normal part of d leak into the weights, which the UV map of a sliver then magnifies.
+    // So u = d x e2, v = e1 x d and c are each carried as an exact high and low pair, and
+    // the dot products are rounded once.
+
+    // Edges for the low parts
+    pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!phase_i) begin
+        edge_line_q <= {edge_line_q[EdgeSlot-1:0], {edge2_q, edge1_q}};
+      end
+    end
+
+    // d x e as an exact product list: d[p] e[r] - d[q] e[s]
+    function automatic void side_terms(
+        input fp32_t [NumAxes-1:0] dir, input pair_t [NumAxes-1:0] e, input logic swap,
+        input int unsigned k, output fp32_t [SideTerms-1:0] a, output fp32_t [SideTerms-1:0] b);
+      int unsigned first, second;
+      first = swap ? (k + 2) % NumAxes : (k + 1) % NumAxes;
+      second = swap ? (k + 1) % NumAxes : (k + 2) % NumAxes;
+      a = {dir[first], dir[first], dir[second], dir[second]};
+      b = {e[second].hi, e[second].lo, e[first].hi, e[first].lo};
+    endfunction
+
+    // High parts: u on odd cycles, v on even cycles
+    fp32_t [NumAxes-1:0] side_hi, side_lo, side_hi_q;
+
+    for (genvar k = 0; k < NumAxes; k++) begin : g_side
+      fp32_t [SideTerms-1:0] hi_a, hi_b, lo_a, lo_b;
+
+      always_comb begin
+        side_terms(dir_q[DirSideSlot], phase_i ? edge2 : edge1_q, !phase_i, k, hi_a, hi_b);
+        side_terms(dir_q[DirSlot], edge_line_q[EdgeSlot][phase_i], !phase_i, k, lo_a, lo_b);
+      end
+
+      krl_fp_sop #(
+          .NumTerms(SideTerms),
+          .WinW    (CrossWinW),
+          .Latency (SopLat)
+      ) u_side_hi (
+          .clk_i(clk_i),
+          .a_i  (hi_a),
+          .b_i  (hi_b),
+          .neg_i(4'b0011),
+          .res_o(side_hi[k])
+      );
+
+      // Low part: what the rounded high part missed
+      krl_fp_sop #(
+          .NumTerms(LowTerms),
+          .WinW    (CrossWinW),
+          .Latency (SopLat)
+      ) u_side_lo (
+          .clk_i(clk_i),
+          .a_i  ({lo_a, side_hi[k]}),
+          .b_i  ({lo_b, FpOne}),
+          .neg_i(5'b0011_1),
+          .res_o(side_lo[k])
+      );
+    end
+
+    // Low parts of c: cx then cy on one operator, cz on the other
+    pair_t [NumAxes-1:0] low_e1, low_e2;
+    cross_terms_t cross_low_xy, cross_low_z;
+    fp32_t cross_low_xy_res, cross_low_z_res;
 
     always_comb begin
-      gram_edge = phase_i ? edge1_q : edge2;
-      for (int k = 0; k < NumAxes; k++) begin
-        dir_edge_a[NumAxes+k] = dir_q[DirGramSlot][k];
-        dir_edge_a[k]         = dir_q[DirGramSlot][k];
-        dir_edge_b[NumAxes+k] = gram_edge[k].hi;
-        dir_edge_b[k]         = gram_edge[k].lo;
-        gram_first[k]         = edge1_q[k].hi;
-        gram_second[k]        = phase_i ? edge2[k].hi : edge1_q[k].hi;
-        gram_third[k]         = edge2[k].hi;
+      low_e1 = edge_line_q[EdgeSlot][0];
+      low_e2 = edge_line_q[EdgeSlot][1];
+      if (phase_i) begin
+        cross_low_xy = cross_terms(low_e1[AxisY], low_e2[AxisZ], low_e1[AxisZ], low_e2[AxisY]);
+        cross_low_z  = cross_terms(low_e1[AxisX], low_e2[AxisY], low_e1[AxisY], low_e2[AxisX]);
+      end else begin
+        cross_low_xy = cross_terms(low_e1[AxisZ], low_e2[AxisX], low_e1[AxisX], low_e2[AxisZ]);
+        cross_low_z  = '0;
       end
     end
 
     krl_fp_sop #(
-        .NumTerms(2 * NumAxes),
+        .NumTerms(CrossLowTerms),
         .WinW    (CrossWinW),
         .Latency (SopLat)
-    ) u_dir_edge (
+    ) u_cross_low_xy (
         .clk_i(clk_i),
-        .a_i  (dir_edge_a),
-        .b_i  (dir_edge_b),
-        .neg_i('0),
-        .res_o(dir_edge)
+        .a_i  ({cross_low_xy.a, cross_xy_res}),
+        .b_i  ({cross_low_xy.b, FpOne}),
+        .neg_i({cross_low_xy.neg, 1'b1}),
+        .res_o(cross_low_xy_res)
     );
 
     krl_fp_sop #(
-        .NumTerms(DotTerms),
-        .WinW    (DotWinW),
+        .NumTerms(CrossLowTerms),
+        .WinW    (CrossWinW),
         .Latency (SopLat)
-    ) u_gram_mixed (
+    ) u_cross_low_z (
         .clk_i(clk_i),
-        .a_i  (gram_first),
-        .b_i  (gram_second),
-        .neg_i('0),
-        .res_o(gram_mixed)
+        .a_i  ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
+        .b_i  ({cross_low_z.b, FpOne}),
+        .neg_i({cross_low_z.neg, 1'b1}),
+        .res_o(cross_low_z_res)
     );
 
-    krl_fp_sop #(
-        .NumTerms(DotTerms),
-        .WinW    (DotWinW),
-        .Latency (SopLat)
-    ) u_gram_other (
-        .clk_i(clk_i),
-        .a_i  (gram_third),
-        .b_i  (gram_third),
-        .neg_i('0),
-        .res_o(gram_other)
-    );
+    // High parts of u, v and c wait for the low parts
+    typedef struct packed {
+      fp32_t [NumAxes-1:0] u;
+      fp32_t [NumAxes-1:0] v;
+      fp32_t [NumAxes-1:0] c;
+    } high_t;
 
-    fp32_t de1_hold, g12_hold, g22_hold, de2_hold, g11_hold;
+    high_t [B2Slot:0] high_q;
+    fp32_t [NumAxes-1:0] u_lo_q, v_lo_q, c_lo, c_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        de1_hold <= dir_edge;
-        g12_hold <= gram_mixed;
-        g22_hold <= gram_other;
+        side_hi_q     <= side_hi;
+        u_lo_q        <= side_lo;
+        c_lo_q[AxisX] <= cross_low_xy_res;
+        c_lo_q[AxisZ] <= cross_low_z_res;
       end else begin
-        de2_hold <= dir_edge;
-        g11_hold <= gram_mixed;
+        high_q <= {
+          high_q[B2Slot-1:0],
+          high_t'{u: side_hi_q, v: side_hi, c: {cross_q[AxisZ], cross_xy_res, cross_q[AxisX]}}
+        };
+        v_lo_q <= side_lo;
+        c_lo_q[AxisY] <= cross_low_xy_res;
       end
     end
 
-    // B1 = (d.e1)(e2.e2) - (d.e2)(e1.e2) on even cycles, B2 = (d.e2)(e1.e1) - (d.e1)(e1.e2) on odd
-    fp32_t b_res, b1_hold, b2_hold;
+    assign c_lo = {c_lo_q[AxisZ], phase_i ? c_lo_q[AxisY] : cross_low_xy_res, c_lo_q[AxisX]};
+
+    // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
+    high_t weight_high;
+    fp32_t [NumAxes-1:0] side_high, side_low;
+    fp32_t b_res, b1_hold;
+
+    always_comb begin
+      weight_high = phase_i ? high_q[B2Slot] : high_q[B1Slot];
+      side_high   = phase_i ? weight_high.v : weight_high.u;
+      side_low    = phase_i ? v_lo_q : u_lo_q;
+    end
 
     krl_fp_sop #(
-        .NumTerms(MulTerms),
-        .WinW    (MulWinW),
+        .NumTerms(WeightTerms),
+        .WinW    (CrossWinW),
         .Latency (SopLat)
     ) u_b (
         .clk_i(clk_i),
-        .a_i  (phase_i ? {de2_hold, de1_hold} : {de1_hold, dir_edge}),
-        .b_i  (phase_i ? {g11_hold, g12_hold} : {g22_hold, g12_hold}),
-        .neg_i(2'b01),
+        .a_i  ({side_high, side_high, side_low}),
+        .b_i  ({weight_high.c, c_lo, weight_high.c}),
+        .neg_i('0),
         .res_o(b_res)
     );
 
     always_ff @(posedge clk_i) begin
-      if (phase_i) begin
-        b2_hold <= b_res;
-      end else begin
+      if (!phase_i) begin
         b1_hold <= b_res;
       end
     end
@@ -597,16 +678,16 @@ module krl_geom_pos
     endfunction
 
     always_comb begin
-      b_exp_max = (b1_hold[MagW-1:FracW] > b2_hold[MagW-1:FracW]) ? b1_hold[MagW-1:FracW] :
-          b2_hold[MagW-1:FracW];
+      b_exp_max = (b1_hold[MagW-1:FracW] > b_res[MagW-1:FracW]) ? b1_hold[MagW-1:FracW] :
+          b_res[MagW-1:FracW];
       b1_scaled = rescale(b1_hold, b_exp_max);
-      b2_scaled = rescale(b2_hold, b_exp_max);
+      b2_scaled = rescale(b_res, b_exp_max);
     end
 
     fp32_t [BOutSlot:0][1:0] b_line_q;
 
     always_ff @(posedge clk_i) begin
-      if (!phase_i) begin
+      if (phase_i) begin
         for (int m = BOutSlot; m > 0; m--) begin
           b_line_q[m] <= b_line_q[m-1];
         end
@@ -616,6 +697,11 @@ module krl_geom_pos
 
     assign axis_b1 = b_line_q[BOutSlot][1];
     assign axis_b2 = b_line_q[BOutSlot][0];
+
+`ifndef SYNTHESIS
+    scale_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> phase_i);
+`endif
   end else begin : g_no_aniso
     assign axis_b1 = '0;
     assign axis_b2 = '0;

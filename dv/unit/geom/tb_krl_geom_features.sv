@@ -26,7 +26,7 @@ module tb_krl_geom_features #(
   localparam real AxisTol = 1.0 / 1024.0;
   localparam real OctMax = 32767.0;
   // Fixed latencies: position phase, and attribute phase plus cone update
-  localparam int unsigned PosLatency = EnCurv ? 32 : 26;
+  localparam int unsigned PosLatency = EnCurv ? 32 : (EnAniso ? 30 : 26);
   localparam int unsigned AttrConeLatency = (EnCurv ? 25 : 17) + 3;
 
   // Scenes
@@ -41,6 +41,8 @@ module tb_krl_geom_features #(
     AxisRandom,
     NearNormal,
     NearEqual,
+    Sliver,
+    SliverCase,
     NumKinds
   } kind_e;
 
@@ -287,6 +289,15 @@ module tb_krl_geom_features #(
     return r;
   endfunction
 
+  function automatic real uv_cross(krl_record_t rec);
+    real du1, dv1, du2, dv2;
+    du1 = fp_to_real(rec.uv[1][0]) - fp_to_real(rec.uv[0][0]);
+    dv1 = fp_to_real(rec.uv[1][1]) - fp_to_real(rec.uv[0][1]);
+    du2 = fp_to_real(rec.uv[2][0]) - fp_to_real(rec.uv[0][0]);
+    dv2 = fp_to_real(rec.uv[2][1]) - fp_to_real(rec.uv[0][1]);
+    return du1 * dv2 - du2 * dv1;
+  endfunction
+
   function automatic fp32_t [2:0][1:0] random_uv();
     fp32_t [2:0][1:0] uv;
     real scale_uv, offset;
@@ -391,6 +402,65 @@ module tb_krl_geom_features #(
         if (kind == NearNormal) d = add(c, scale(tangent(c), pow2(-9) * (1.0 + rand_unit() * 0.5)));
         h.pos.dir = to_fp_vec(scale(d, pow2(int'($urandom_range(0, 8)) - 4)));
       end
+      Sliver: begin
+        // Thin triangles up to an aspect of 2^24, needles and caps, with ordinary UV
+        foreach (center[k]) center[k] = ($urandom_range(0, 1) == 0) ? 0.0 : rand_unit();
+        s = pow2(-int'($urandom_range(0, 4)));
+        e1 = scale(rand_dir(), s);
+        t1 = tangent(unit(e1));
+        spread = pow2(-int'($urandom_range(4, 24))) * (1.0 + 0.5 * rand_unit());
+        e2 = add(
+            scale(
+                e1,
+                ($urandom_range(
+                    0, 1) == 0 ? 1.0 : -1.0) * (0.2 + 0.75 * (rand_unit() + 1.0) / 2.0)
+            ),
+            scale(
+                t1, s * spread)
+        );
+        if ($urandom_range(0, 1) == 0) begin
+          p[0] = center;
+          p[1] = add(center, e1);
+          p[2] = add(center, e2);
+        end else begin
+          p[1] = center;
+          p[2] = add(center, e1);
+          p[0] = add(center, e2);
+        end
+        for (int k = 0; k < 3; k++) h.pos.pos[k] = to_fp_vec(p[k]);
+        for (int k = 0; k < 3; k++) h.rec.nrm[k] = oct_encode(rand_dir());
+        do begin
+          for (int k = 0; k < 3; k++) begin
+            for (int j = 0; j < 2; j++) h.rec.uv[k][j] = real_to_fp(rand_unit());
+          end
+        end while (abs_real(
+            uv_cross(h.rec)
+        ) < 0.1);
+        // Projection onto the plane from 2^-10 of |d| up to all of it
+        c = unit(cross3(e1, e2));
+        radius = pow2(-int'($urandom_range(0, 9))) * (1.0 + 0.9 * (rand_unit() + 1.0) / 2.0);
+        if (radius > 1.0) radius = 1.0;
+        d = add(
+            scale(
+                c, $sqrt(1.0 - radius * radius) * ($urandom_range(0, 1) == 0 ? 1.0 : -1.0)
+            ),
+            scale(
+                tangent(c), radius)
+        );
+        h.pos.dir = to_fp_vec(scale(d, pow2(int'($urandom_range(0, 8)) - 4)));
+      end
+      SliverCase: begin
+        // A sliver that the Gram form of B1 and B2 got wrong
+        h.pos.dir = '{32'h40892bf8, 32'hc05a81e2, 32'h409ab4d1};
+        h.pos.pos[0] = '{32'h3e2ea6ee, 32'h3e18df01, 32'h3d026220};
+        h.pos.pos[1] = '{32'h3e32bc36, 32'h3eacc97a, 32'hbda5d090};
+        h.pos.pos[2] = '{32'h3e3124b8, 32'h3e873bb3, 32'hbd178e8b};
+        h.rec.uv = '{
+            '{32'hbad88b87, 32'h3a3c67cb},
+            '{32'hbb0f3d51, 32'hb89924b0},
+            '{32'hbb13308f, 32'h3a3c28d3}
+        };
+      end
       default: ;
     endcase
     return h;
@@ -421,6 +491,46 @@ module tb_krl_geom_features #(
     return e.hi + e.lo;
   endfunction
 
+  typedef dd_t dd_vec_t[3];
+
+  function automatic dd_vec_t dd_edge(krl_pos_in_t in, int vertex);
+    dd_vec_t r;
+    for (int k = 0; k < 3; k++)
+    r[k] = two_sum(fp_to_real(in.pos[vertex][k]), -fp_to_real(in.pos[0][k]));
+    return r;
+  endfunction
+
+  function automatic dd_t dd_dot(dd_vec_t a, dd_vec_t b);
+    dd_t acc;
+    acc = dd_of(0.0);
+    for (int k = 0; k < 3; k++) acc = dd_add(acc, dd_mul(a[k], b[k]));
+    return acc;
+  endfunction
+
+  // UV image of the projected direction from the Gram forms of B1 and B2, in double-double
+  // because they cancel on thin triangles
+  function automatic void axis_reference(hit_t h, output real au, output real av);
+    dd_vec_t e1, e2, d;
+    dd_t de1, de2, g11, g12, g22, b1, b2;
+    real du[2], dv[2];
+    e1 = dd_edge(h.pos, 1);
+    e2 = dd_edge(h.pos, 2);
+    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
+    de1 = dd_dot(d, e1);
+    de2 = dd_dot(d, e2);
+    g11 = dd_dot(e1, e1);
+    g12 = dd_dot(e1, e2);
+    g22 = dd_dot(e2, e2);
+    b1  = dd_add(dd_mul(de1, g22), dd_neg(dd_mul(de2, g12)));
+    b2  = dd_add(dd_mul(de2, g11), dd_neg(dd_mul(de1, g12)));
+    for (int j = 0; j < 2; j++) begin
+      du[j] = uv_edge(h.rec, j + 1, 0);
+      dv[j] = uv_edge(h.rec, j + 1, 1);
+    end
+    au = dd_add(dd_mul(dd_of(du[0]), b1), dd_mul(dd_of(du[1]), b2)).hi;
+    av = dd_add(dd_mul(dd_of(dv[0]), b1), dd_mul(dd_of(dv[1]), b2)).hi;
+  endfunction
+
   int checked[NumKinds];
   int exact_checked = 0;
   real worst_gamma[NumKinds];
@@ -434,7 +544,7 @@ module tb_krl_geom_features #(
   task automatic check_hit(hit_t h, krl_result_t r);
     vec_t e1, e2, q1, q2, d, n[3], dn1, dn2, sum_n, cvec, dp;
     real dd, nn, kappa0, kappa, w_hit, gamma, expected, tol, err, big_k;
-    real b1, b2, au, av, alen, got_u, got_v, glen;
+    real au, av, alen, got_u, got_v, glen;
     bit error_status;
     status_seen[int'(r.status)]++;
     error_status = status_is_error(r.status);
@@ -508,15 +618,12 @@ module tb_krl_geom_features #(
     end else begin
       e1 = exact_edge(h.pos, 1);
       e2 = exact_edge(h.pos, 2);
-      d = fp_vec(h.pos.dir);
-      b1 = dot(d, e1) * dot(e2, e2) - dot(d, e2) * dot(e1, e2);
-      b2 = dot(d, e2) * dot(e1, e1) - dot(d, e1) * dot(e1, e2);
-      au = uv_edge(h.rec, 1, 0) * b1 + uv_edge(h.rec, 2, 0) * b2;
-      av = uv_edge(h.rec, 1, 1) * b1 + uv_edge(h.rec, 2, 1) * b2;
-      alen = $sqrt(au * au + av * av);
+      d  = fp_vec(h.pos.dir);
+      axis_reference(h, au, av);
+      alen  = $sqrt(au * au + av * av);
       got_u = real'($signed(r.axis_u)) / AxisScale;
       got_v = real'($signed(r.axis_v)) / AxisScale;
-      glen = $sqrt(got_u * got_u + got_v * got_v);
+      glen  = $sqrt(got_u * got_u + got_v * got_v);
       axis_unit_checked++;
       err = abs_real(glen - 1.0);
       if (err > worst_unit) worst_unit = err;
@@ -530,6 +637,12 @@ module tb_krl_geom_features #(
         end
       end else if (norm(dp) >= pow2(-10) * norm(d) && alen > 0.0) begin
         axis_checked++;
+        if (h.kind == SliverCase) begin
+          // Float64 values of this case
+          err = abs_real(au / alen + 0.655503);
+          if (abs_real(av / alen + 0.755193) > err) err = abs_real(av / alen + 0.755193);
+          if (err > 1.0e-5) fail($sformatf("sliver case reference (%f, %f)", au / alen, av / alen));
+        end
         err = abs_real(got_u - au / alen);
         if (abs_real(got_v - av / alen) > err) err = abs_real(got_v - av / alen);
         if (err > worst_axis) worst_axis = err;
@@ -657,6 +770,7 @@ module tb_krl_geom_features #(
     if (status_seen[k] != 0) $display("  status %h: %0d", k, status_seen[k]);
     if (EnCurv && kappa_sign_wrong != 0) fail("sphere curvature with the wrong sign");
     if (EnAniso && (axis_checked == 0 || axis_straight == 0)) fail("axis not checked");
+    if (EnAniso && (checked[Sliver] == 0 || checked[SliverCase] == 0)) fail("slivers not checked");
     if (attr_sent.size() != 0 || pos_sent.size() != 0) fail("results missing at the end");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
