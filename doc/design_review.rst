@@ -26,8 +26,8 @@ is not in the suite yet, the row says so.
      - Lookups at most every second clock. The acting stage decides and counts
        fills, fill errors, invalidates, base writes and the previous
        allocation since the compare. Wakeup follows the acting stage.
-     - Descriptor cache unit test (directed races). Top-level directed races
-       are not in the suite yet.
+     - Descriptor cache unit test (directed races). Top-level test
+       ``desc_races`` (second lookup at every offset against a fill).
    * - 2
      - A fill error made a pinned entry invalid, so it was reallocated while
        hits still held pins, and a later hit read another texture's descriptor
@@ -52,14 +52,15 @@ is not in the suite yet, the row says so.
        mirror spread the reflected cone instead of focusing it.
      - high
      - κ is negated when the ray meets the side the normals point away from.
-     - Not built yet (curvature term). The mirror scene runs with the cone
-       passed through unchanged.
+     - Top-level test ``cone_mirror`` (mirror mesh from both sides, cones past
+       their focus) and the geometry unit test (spheres from inside and
+       outside, κ = ±1/R).
    * - 5
      - With all outputs computed after the read, the full build missed the
        latency target by about 3 cycles.
      - high
      - Two phases. The position phase runs while the read is outstanding.
-     - Latency measurement in the top-level tests.
+     - Top-level test ``latency`` in the default and minimal builds.
    * - 6
      - Thin triangle p0 = (−3·2^-26, 0, 0), p1 = (1, 1, 0),
        p2 = (0.5, 0.5 + 2^-23, 0) with FP32 edges gives λ off by 0.35.
@@ -72,7 +73,7 @@ is not in the suite yet, the row says so.
        descriptor fills on the same port cap the rate.
      - high
      - Descriptors have their own read port.
-     - Throughput measurement is not in the suite yet.
+     - Top-level test ``throughput``.
    * - 8
      - By Little's law 128 tags carry 0.5 hits per clock only if a hit lives
        256 clocks or less on average, and back-to-back lanes of one warp leave
@@ -80,8 +81,8 @@ is not in the suite yet, the row says so.
      - high
      - Position phase during the read, RLAST-to-dispatch bypass, warp heads
        dispatched first.
-     - Throughput measurement is not in the suite yet. ``warp_burst`` checks
-       correctness of that pattern.
+     - Top-level tests ``throughput`` and ``throughput_burst``. The second
+       misses the target and is in the known-issues list.
    * - 9
      - Dispatch by tag number let a warp head wait behind younger tags that
        cannot retire before it.
@@ -93,14 +94,16 @@ is not in the suite yet, the row says so.
      - medium
      - A base write marks every entry stale. Invalidate also has an
        all-entries form.
-     - Descriptor cache unit test. Top-level base change under traffic is not
-       in the suite yet.
+     - Descriptor cache unit test. Top-level test ``registers`` changes the
+       base low word under traffic. A two-write base change under traffic is
+       not in the suite yet.
    * - 11
      - λ_minor built from the clamped λ gave 8 where 10 was right, and left
        the s5.8 range near λ_min.
      - medium
      - λ_minor from the unclamped sum, limited to 16:1, then clamped.
-     - Not built yet (anisotropic footprint).
+     - Cone update unit test (both clamps, the n·d clamp, the 16:1 limit) and
+       top-level test ``aniso_random``.
    * - 12
      - "λ never decreases as |w| grows" conflicts with the formula past the
        focus.
@@ -118,15 +121,17 @@ is not in the suite yet, the row says so.
        could not serve APB reads.
      - low
      - Query ready stays low without the gate, and the table is write-only.
-     - Query port tied off in the current build. Gate not built yet.
+     - Lint and elaboration of all eight feature combinations, the minimal
+       build's top-level run, and the gate unit test (write-only table).
    * - 15
      - A flat mirror far from the origin gets a false curvature when q_k is
        formed from positions in FP32 (p0 = (1000, 0, 0) gives |κ| ≈ 0.12).
      - medium
-     - q_k will be formed from the exact edges (q1 = 2·e1 − e2,
-       q2 = 2·e2 − e1) and the numerator as (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2,
-       so equal normals give exactly zero.
-     - Not built yet (curvature term). The case is in the test plan.
+     - q1 = 2·e1 − e2 and q2 = 2·e2 − e1 come from the exact edges and the
+       numerator is formed as (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2, so equal normals
+       give exactly zero.
+     - Top-level test ``cone_flat`` (this mirror from both sides, γ_out = γ
+       bit for bit) and the geometry unit test.
    * - 16
      - A hit dispatched on an arbitrary cycle after RLAST can meet an earlier
        hit in a time-shared operator that cannot stall.

@@ -8,8 +8,7 @@ traversal unit sends each hit with its cone, its direction and the three vertex
 positions. We fetch the triangle's attribute record and the texture's
 descriptor from memory, compute λ, and return the result to the texture unit
 in per-warp order. This page is the contract seen at the ports and registers.
-It is written to be verified from, so every value the testbench checks is given
-here.
+Every value the testbench checks is given here.
 
 Clock and reset
 ===============
@@ -64,18 +63,20 @@ field names. All sizes come from the configuration struct ``krl_cfg_t``
    :header: "Field", "Default", "Meaning"
    :widths: 22, 10, 68
 
-   "``num_tags``", "128", "Hits in flight"
+   "``num_tags``", "128", "Tags, one per hit between acceptance and the output queue"
    "``num_warps``", "32", "Warps (per-warp ordering domains)"
    "``num_attr_ids``", "16", "AXI IDs on the attribute port"
    "``num_desc_entries``", "64", "Descriptor cache entries (also the descriptor port's ID count)"
    "``num_groups``", "64", "LOD groups"
    "``num_levels``", "16", "Levels per LOD group"
-   "``en_aniso``", "0", "Anisotropic footprint output"
-   "``en_curvature``", "0", "Curvature spread term in the outgoing cone"
-   "``en_gate``", "0", "Geometry-LOD gate"
+   "``en_aniso``", "1", "Anisotropic footprint output"
+   "``en_curvature``", "1", "Curvature spread term in the outgoing cone"
+   "``en_gate``", "1", "Geometry-LOD gate"
 
-The three feature switches are not built yet, and the default leaves them
-out. The current feature set is listed in the known-issues list of the README.
+Each switch removes its logic and its special-function lanes when it is
+clear. A build is selected with the ``KRL_CFG`` define of ``krl_top``, for
+example ``krl_cfg_features(0, 0, 0)`` for the minimal build. The default has
+every feature.
 
 Number formats
 ==============
@@ -120,7 +121,9 @@ Hit response
 
 A response is transferred when ``hit_rsp_valid_o`` and ``hit_rsp_ready_i`` are
 both high. The block holds the response stable while ready is low and can
-return one response per clock.
+return one response per clock. A hit's tag is freed when its response enters
+the three-deep output queue, so up to 131 hits can be accepted and not yet
+returned.
 
 .. csv-table:: ``krl_hit_rsp_t``
    :header: "Field", "Bits", "Meaning"

@@ -34,8 +34,7 @@ package krl_pkg;
   localparam krl_cfg_t KrlCfgFull = krl_cfg_features(1'b1, 1'b1, 1'b1);
   localparam krl_cfg_t KrlCfgMin = krl_cfg_features(1'b0, 1'b0, 1'b0);
 
-  // The curvature term and the anisotropic footprint are not in the shipped default yet
-  localparam krl_cfg_t KrlCfgDefault = krl_cfg_features(1'b0, 1'b0, 1'b1);
+  localparam krl_cfg_t KrlCfgDefault = KrlCfgFull;
 
   // Field widths
   localparam int unsigned Fp32W = 32;
