@@ -230,6 +230,8 @@ module krl_tb
   `include "krl_tb_protocol.svh"
   `include "krl_tb_drivers.svh"
   `include "krl_tb_tests.svh"
+  `include "krl_query_agent.svh"
+  `include "krl_tb_tests_query.svh"
 
   // Assert reset with an edge, so that flops with an asynchronous reset see it.
   initial #0.2 rst_n = 1'b0;
@@ -245,8 +247,10 @@ module krl_tb
     attr_mem.knobs = knobs;
     desc_mem.memory = memory;
     desc_mem.knobs = knobs;
+    gate_model = new(Cfg.en_gate);
     regs_reset();
-    run_test(knobs.test_name);
+    if (is_query_test(knobs.test_name)) run_query_test(knobs.test_name);
+    else run_test(knobs.test_name);
   end
 
 endmodule

@@ -87,8 +87,6 @@ initial begin
   pwdata = '0;
   pstrb = '0;
   pprot = '0;
-  query_valid = 1'b0;
-  query_req = '0;
 end
 
 task automatic apb_access(input logic [ApbAddrW-1:0] address, input bit write,
@@ -217,13 +215,24 @@ task automatic apb_read(input logic [ApbAddrW-1:0] address, output logic [ApbDat
   apb_access(address, 1'b0, '0, '0, data, error);
 endtask
 
+// The gate's registers decode only in a build with the gate.
+function automatic bit gate_mapped(logic [ApbAddrW-1:0] address);
+  if (!Cfg.en_gate || address[1:0] != 2'b00) return 0;
+  return address == 12'h100 || address == 12'h104 ||
+      (32'(address) >= 32'h200 && 32'(address) < 32'h200 + 4 * Cfg.num_groups) ||
+      (32'(address) >= 32'h300 && 32'(address) < 32'h300 + 4 * Cfg.num_groups);
+endfunction
+
 function automatic bit mapped(logic [ApbAddrW-1:0] address);
   if (address[1:0] != 2'b00) return 0;
   case (address)
     RegId, RegFeatures, RegLodBias, RegLodMin, RegLodMax, RegNdClamp, RegDescBaseLo,
     RegDescBaseHi, RegInvalidate, RegStatus:
     return 1;
-    default: return address >= RegCntBase && 32'(address) < 32'(RegCntBase) + 4 * NumCounters;
+    default:
+    return gate_mapped(
+        address
+    ) || (address >= RegCntBase && 32'(address) < 32'(RegCntBase) + 4 * NumCounters);
   endcase
 endfunction
 

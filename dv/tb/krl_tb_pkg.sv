@@ -164,6 +164,7 @@ package krl_tb_pkg;
   endfunction
 
   `include "krl_ref_model.sv"
+  `include "krl_gate_model.sv"
   `include "krl_accuracy.sv"
   `include "krl_cases.sv"
   `include "krl_knobs.sv"

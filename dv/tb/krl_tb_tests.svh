@@ -323,7 +323,9 @@ task automatic test_registers();
   foreach (unmapped[i]) begin
     apb_write(unmapped[i], 32'h0000_0100);
     apb_read(unmapped[i], data, error);
-    if (!error) tb_error($sformatf("APB read %h: no PSLVERR", unmapped[i]));
+    if (error != expect_slverr(unmapped[i]))
+      tb_error($sformatf("APB read %h: PSLVERR %0d, expected %0d", unmapped[i], error,
+                         expect_slverr(unmapped[i])));
   end
   apb_expect(RegLodBias, 32'h0000_2b12, "LOD_BIAS after misaligned writes");
   apb_expect(RegLodMax, 32'h0000_0a00, "LOD_MAX after unmapped writes");
