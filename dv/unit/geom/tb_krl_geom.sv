@@ -3,7 +3,7 @@ module tb_krl_geom;
   import krl_pkg::*;
   import krl_geom_ref_pkg::*;
 
-  localparam krl_cfg_t Cfg = KrlCfgDefault;
+  localparam krl_cfg_t Cfg = KrlCfgMin;
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned PosLanes = sfu_pos_lanes(Cfg);
   localparam int unsigned AttrLanes = sfu_attr_lanes(Cfg);

@@ -3,7 +3,7 @@
 module tb_krl_cone_update;
   import krl_pkg::*;
 
-  localparam krl_cfg_t TbCfg = KrlCfgDefault;
+  localparam krl_cfg_t TbCfg = KrlCfgMin;
   localparam krl_cfg_t FeatCfg = '{
       num_tags: 128,
       num_warps: 32,
