@@ -1,20 +1,15 @@
 // One-read one-write RAM wrapper
 //
-// Arrays over 4,096 bits are tiled from the ASAP7 fakeregfile macros in 64-bit
-// columns, and in banks of 128 rows when deeper than that. Smaller arrays are
-// flops. Both forms read with one cycle of latency, hold the read data until
-// the next read, and return the old data for an address written in the same
-// cycle. Defining KRL_RAM_FORCE_FLOPS builds every instance from flops.
+// Reads have one cycle of latency, hold their data until the next read, and return the old data
+// for a row written in the same cycle. This is the masked wrapper with every write covering the
+// whole row, so both map to the ASAP7 register-file macros above 4,096 bits and to flops below.
 module krl_ram_1r1w #(
     parameter  int unsigned Depth = 128,
     parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
-    // The assertions' disable iff samples the reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic             rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic             wr_en_i,
     input  logic [AddrW-1:0] wr_addr_i,
     input  logic [Width-1:0] wr_data_i,
@@ -23,122 +18,22 @@ module krl_ram_1r1w #(
     output logic [Width-1:0] rd_data_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroDepthSmall = 64;
-  localparam int unsigned MacroDepthLarge = 128;
+  localparam int unsigned WholeRow = 1;
 
-`ifdef KRL_RAM_FORCE_FLOPS
-  localparam bit ForceFlops = 1'b1;
-`else
-  localparam bit ForceFlops = 1'b0;
-`endif
-
-  localparam bit UseMacro = !ForceFlops && Depth * Width > FlopMaxBits;
-
-  if (UseMacro) begin : gen_macro
-    localparam int unsigned MacroDepth = Depth <= MacroDepthSmall ? MacroDepthSmall : MacroDepthLarge;
-    localparam int unsigned RowW = $clog2(MacroDepth);
-    localparam int unsigned NumCols = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned NumBanks = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned BankW = NumBanks > 1 ? $clog2(NumBanks) : 1;
-    localparam int unsigned PadWidth = NumCols * MacroWidth;
-
-    logic [RowW-1:0] wr_row;
-    logic [RowW-1:0] rd_row;
-    logic [BankW-1:0] wr_bank;
-    logic [BankW-1:0] rd_bank;
-    logic [BankW-1:0] rd_bank_q;
-    logic [PadWidth-1:0] wr_data_pad;
-    logic [PadWidth-1:0] wr_mask_pad;
-    logic [NumBanks-1:0][PadWidth-1:0] bank_rd_data;
-
-    assign wr_row = RowW'(wr_addr_i);
-    assign rd_row = RowW'(rd_addr_i);
-    assign wr_data_pad = PadWidth'(wr_data_i);
-    assign wr_mask_pad = PadWidth'({Width{1'b1}});
-
-    // Bank select
-    if (NumBanks > 1) begin : gen_banks
-      assign wr_bank = BankW'(wr_addr_i >> RowW);
-      assign rd_bank = BankW'(rd_addr_i >> RowW);
-    end else begin : gen_one_bank
-      assign wr_bank = '0;
-      assign rd_bank = '0;
-    end
-
-    // Only the bank that was read updates its output, so the mux select is
-    // kept from the last read to hold the data until the next one.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_bank_q <= '0;
-      end else if (rd_en_i) begin
-        rd_bank_q <= rd_bank;
-      end
-    end
-
-    for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
-      logic bank_wr_en;
-      logic bank_rd_en;
-
-      assign bank_wr_en = wr_en_i && (wr_bank == BankW'(bank));
-      assign bank_rd_en = rd_en_i && (rd_bank == BankW'(bank));
-
-      for (genvar col = 0; col < NumCols; col++) begin : gen_col
-        if (MacroDepth == MacroDepthSmall) begin : gen_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (bank_rd_en),
-              .raddr_in (rd_row),
-              .rdata_out(bank_rd_data[bank][col*MacroWidth+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (bank_wr_en),
-              .waddr_in (wr_row),
-              .wdata_in (wr_data_pad[col*MacroWidth+:MacroWidth]),
-              .wmask_in (wr_mask_pad[col*MacroWidth+:MacroWidth])
-          );
-        end else begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (bank_rd_en),
-              .raddr_in (rd_row),
-              .rdata_out(bank_rd_data[bank][col*MacroWidth+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (bank_wr_en),
-              .waddr_in (wr_row),
-              .wdata_in (wr_data_pad[col*MacroWidth+:MacroWidth]),
-              .wmask_in (wr_mask_pad[col*MacroWidth+:MacroWidth])
-          );
-        end
-      end
-    end
-
-    assign rd_data_o = bank_rd_data[rd_bank_q][Width-1:0];
-
-  end else begin : gen_flops
-    logic [Width-1:0] mem_q[Depth];
-
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_data_o <= '0;
-      end else if (rd_en_i) begin
-        rd_data_o <= mem_q[rd_addr_i];
-      end
-    end
-  end
-
-  // Assertions
-`ifndef SYNTHESIS
-  wr_addr_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> 32'(wr_addr_i) < Depth);
-  rd_addr_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_addr_i) < Depth);
-`endif
+  krl_ram_1r1w_mask #(
+      .Depth(Depth),
+      .Width(Width),
+      .MaskW(WholeRow)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .wr_mask_i(1'b1),
+      .rd_en_i  (rd_en_i),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(rd_data_o)
+  );
 
 endmodule

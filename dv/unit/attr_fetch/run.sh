@@ -12,6 +12,7 @@ rtl=(
   "$root/rtl/krl_pkg.sv"
   "$root/rtl/krl_fifo.sv"
   "$root/rtl/krl_ram_1r1w.sv"
+  "$root/rtl/krl_ram_1r1w_mask.sv"
   "$root/rtl/macros/fakeregfile_128x64.sv"
   "$root/rtl/macros/fakeregfile_64x64.sv"
 )

@@ -5,7 +5,7 @@ out=${1:-build/unit/desc_cache}
 seed=${SEED:-1}
 mkdir -p "$out"
 rtl=()
-for file in krl_pkg.sv krl_ram_1r1w.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_desc_cache.sv; do
+for file in krl_pkg.sv krl_ram_1r1w.sv krl_ram_1r1w_mask.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_desc_cache.sv; do
   rtl+=("rtl/$file")
 done
 verilator --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \

@@ -13,6 +13,7 @@ files=(
   "$root/rtl/macros/fakeregfile_128x64.sv"
   "$root/rtl/macros/fakeregfile_64x64.sv"
   "$root/rtl/krl_ram_1r1w.sv"
+  "$root/rtl/krl_ram_1r1w_mask.sv"
   "$root/rtl/krl_fifo.sv"
   "$root/rtl/krl_lowest_set.sv"
   "$root/rtl/krl_rr_pick.sv"
