@@ -5,7 +5,7 @@ export TMPDIR := /tmp
 
 .PHONY: ci lint elab test unit tb mutants synth clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	scripts/lint.sh $(BUILD)/lint
