@@ -233,7 +233,7 @@ RAMs
      - Size
      - Form
    * - Cone table
-     - 128 x 129 and more
+     - 128 x 535
      - Register-file macros
    * - Record buffer
      - 128 x 256 and 128 x 32
