@@ -18,16 +18,36 @@ The reset is asserted asynchronously and must be released synchronously to
 ``clk_i``. The APB port runs on the same clock and reset, so the block has a
 single reset domain.
 
-While ``rst_ni`` is low no port accepts a transfer: ``hit_req_ready_o``,
-``query_ready_o`` and ``pready_o`` are low, and both ``arvalid`` outputs are
-low. Reset drops every hit in flight. Tags, outstanding reads, descriptor cache
-contents, queued responses and register values are discarded, and the
-registers return to their reset values. The traversal unit, the texture unit
-and the AXI interconnect must be reset together with the block, because AXI
-reads that are outstanding at reset are never completed on our side. A hit or
-APB access presented in the first cycle after reset is either accepted or held
-off by its ready, and never lost. No state needs an initialization sequence,
-so the hit port can accept in the first even cycle after reset.
+While ``rst_ni`` is low no port accepts a transfer and no read is issued:
+``hit_req_ready_o``, ``query_ready_o``, ``pready_o`` and the ``rready`` and
+``arvalid`` outputs of both AXI masters are low. Reset drops every hit in
+flight. Tags, outstanding reads, descriptor cache contents, queued responses
+and register values are discarded, and the registers return to their reset
+values. The traversal unit, the texture unit and the AXI interconnect must be
+reset together with the block, because AXI reads that are outstanding at reset
+are never completed on our side.
+
+Every ready and valid that the block drives is formed from flops alone, so
+the reset input never reaches a port through logic. The ready flops are
+cleared by reset and set by the first rising edge of ``clk_i`` at which
+``rst_ni`` is high. The readies are therefore still low in the first cycle
+after reset and high from the second. Counting the first cycle after reset as
+cycle 0, the ports open as follows.
+
+.. csv-table::
+   :header: "Cycle after reset", "``hit_req_ready_o``", "``query_ready_o``, ``pready_o``, both ``rready``"
+   :widths: 20, 40, 40
+
+   "0", "low", "low"
+   "1", "low (odd cycle)", "high"
+   "2", "high, unless no tag is free or the cache holds a lookup", "high"
+
+A transfer presented in cycle 0 is held off by its ready and accepted later,
+never lost. A hit presented in cycle 0 is accepted in cycle 2 at the earliest.
+An APB access whose setup phase is in cycle 0 completes normally, with
+``pready_o`` high in its access phase. An access already in its access phase
+in cycle 0 sees one wait state. No other state needs an initialization
+sequence.
 
 Ports
 =====
@@ -338,7 +358,7 @@ AXI read masters
 ================
 
 Both masters drive the AR channel and accept the R channel only. ``RREADY`` is
-high whenever the block is out of reset, because every read has its storage
+high from the second cycle after reset on, because every read has its storage
 reserved before it is issued. ``ARLOCK`` is 0, ``ARCACHE`` is 0b0010 (normal,
 non-cacheable), ``ARPROT`` is 0 and ``ARQOS`` is 0.
 
@@ -359,8 +379,8 @@ beat of a descriptor read. ``EXOKAY`` is treated as ``OKAY``.
 Registers
 =========
 
-The APB4 slave has no wait states: ``pready_o`` is high whenever the block is
-out of reset. An access to an address not listed below, or with
+The APB4 slave has no wait states once ``pready_o`` is high, from the second
+cycle after reset on. An access to an address not listed below, or with
 ``paddr_i[1:0]`` not zero, completes with ``pslverr_o`` set and has no effect.
 Writes to read-write registers update only the bytes whose ``pstrb_i`` bit is
 set. Writes to read-only registers are ignored without error, and reads of
@@ -413,7 +433,7 @@ At a BVH node tagged with an LOD group, the traversal unit asks which level of
 the group's clustered mesh to traverse. The answer depends only on the query
 and the group's registers, so it comes back at a fixed latency of
 ``GateLatency`` cycles (``krl_pkg``), one query per clock, with no
-backpressure. ``query_ready_o`` is high whenever the block is out of reset.
+backpressure. ``query_ready_o`` is high from the second cycle after reset on.
 
 .. csv-table:: ``krl_query_req_t``
    :header: "Field", "Bits", "Meaning"

@@ -212,8 +212,18 @@ module krl_attr_fetch
   //
   // We register the R channel before the ID lookup to keep the input delay
   // off the record buffer write. Every read has its buffer row before it is
-  // issued, so RREADY stays high once out of reset.
-  assign rready_o = rst_ni;
+  // issued, so RREADY rises at the first clock after reset and stays high.
+  logic rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+    end
+  end
+
+  assign rready_o = rready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,8 +361,10 @@ module krl_attr_fetch
   ));
   no_arvalid_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !arvalid_o);
-  rready_high_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> rready_o);
+  no_rready_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !rready_o);
+  rready_after_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rready_o == $past(rst_ni));
   beat_outstanding_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> !id_empty[beat_id_q]);
   rlast_second_beat_a :

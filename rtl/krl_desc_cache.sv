@@ -15,7 +15,7 @@ module krl_desc_cache
     localparam int unsigned DescIdW = desc_idx_w(Cfg)
 ) (
     input logic clk_i,
-    // The reset also gates lookup_ready_o, and the assertions' disable iff samples it
+    // The assertions' disable iff samples the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -118,6 +118,7 @@ module krl_desc_cache
 
   // Lookup pipeline
   logic lookup_take;
+  logic ready_q;
   logic cmp_valid_q;
   logic [TagW-1:0] cmp_tag_q;
   logic [TexIdW-1:0] cmp_tex_q;
@@ -223,12 +224,19 @@ module krl_desc_cache
     end
   end
 
+  // Out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Lookup capture
   // Ready drops for the cycle after every take, and for as long as a stalled lookup keeps the
-  // compare stage full, so the compare register doubles as the holding slot. It comes straight
-  // from that register, gated by the reset so that it is low in reset and high in the first
-  // cycle after it.
-  assign lookup_ready_o = rst_ni && !cmp_valid_q;
+  // compare stage full, so the compare register doubles as the holding slot.
+  assign lookup_ready_o = ready_q && !cmp_valid_q;
   assign lookup_take = lookup_valid_i && lookup_ready_o;
 
   // Compare stage
@@ -516,7 +524,7 @@ module krl_desc_cache
     end
   end
 
-  assign rready_o = rst_ni;
+  assign rready_o = ready_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -542,6 +550,10 @@ module krl_desc_cache
 
   ready_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !lookup_ready_o && !arvalid_o && !rready_o);
+  ready_first_cycle_a :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !lookup_ready_o && !arvalid_o && !rready_o);
+  rready_after_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> rready_o);
   lookup_when_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> lookup_ready_o);
   lookup_spacing_a :

@@ -15,7 +15,7 @@ module krl_intake
     localparam int unsigned TagW = tag_w(Cfg)
 ) (
     input logic clk_i,
-    // Reset is also read as data, to hold hit_req_ready_o low
+    // The assertions' disable iff samples the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -81,6 +81,7 @@ module krl_intake
   krl_pos_in_t               flushed_pos;
   krl_status_e               screen_status;
   logic                      screen_ok;
+  logic                      ready_q;
   logic                      accept;
 
   logic                      attr_req_valid_q;
@@ -147,9 +148,15 @@ module krl_intake
   assign screen_ok = !status_is_error(screen_status);
 
   // Accept
-  // Ready takes the reset input itself so that it is low throughout reset and
-  // can still be high in the first cycle after it.
-  assign hit_req_ready_o = rst_ni && !phase_i && tag_avail && lookup_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
   // Descriptor lookup in the accept cycle
@@ -327,6 +334,8 @@ module krl_intake
 
   no_ready_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !hit_req_ready_o);
+  no_ready_first_cycle_a :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !hit_req_ready_o);
   ready_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_req_ready_o |-> !phase_i);
   alloc_free_tag_a :

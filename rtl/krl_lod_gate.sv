@@ -19,7 +19,7 @@ module krl_lod_gate
     localparam int unsigned LevelCountW = $clog2(Cfg.num_levels + 1)
 ) (
     input logic clk_i,
-    // Ready follows the reset itself, and the assertions' disable iff samples it
+    // The assertions' disable iff samples the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -120,11 +120,21 @@ module krl_lod_gate
     $error("krl_lod_gate: num_levels exceeds what the answer level field can name");
   end
 
+  logic ready_q;
   logic accept;
   logic [GateLatency:StageScreen] valid_q;
   ctrl_t [GateLatency:StageSop] ctrl_q;
 
-  assign query_ready_o = rst_ni;
+  // Ready rises at the first clock after reset and stays high
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign query_ready_o = ready_q;
   assign accept = query_valid_i && query_ready_o;
 
   // Valid pipeline
@@ -396,8 +406,10 @@ module krl_lod_gate
 
   // Assertions
 `ifndef SYNTHESIS
-  ready_out_of_reset_a :
-  assert property (@(posedge clk_i) query_ready_o == rst_ni);
+  ready_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !query_ready_o);
+  ready_after_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) query_ready_o == $past(rst_ni));
   fixed_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept ##1 rst_ni [* GateLatency] |-> query_rsp_valid_o);

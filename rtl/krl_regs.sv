@@ -13,7 +13,7 @@ module krl_regs
     localparam int unsigned LevelCountW = $clog2(Cfg.num_levels + 1)
 ) (
     input logic clk_i,
-    // The reset also drives pready_o, and the assertions' disable iff samples it
+    // The assertions' disable iff samples the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -100,6 +100,7 @@ module krl_regs
     SelLevels
   } reg_sel_e;
 
+  logic                            ready_q;
   logic                            access;
   logic                            wr;
   reg_sel_e                        sel;
@@ -123,8 +124,17 @@ module krl_regs
   endfunction
 
   // Access phase
-  // Ready follows the reset itself, so an access is never held off once reset is released.
-  assign pready_o = rst_ni;
+  // Ready rises at the first clock after reset, so an access already in its access phase in the
+  // first cycle gets one wait state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = ready_q;
   assign access = psel_i && penable_i && pready_o;
   assign wr = access && pwrite_i;
 
@@ -367,6 +377,8 @@ module krl_regs
 `ifndef SYNTHESIS
   ready_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !pready_o);
+  ready_after_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o == $past(rst_ni));
   response_in_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !access |-> prdata_o == '0 && !pslverr_o);
   pulses_on_write_a :

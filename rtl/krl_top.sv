@@ -464,9 +464,14 @@ module krl_top
       query_valid_i && query_ready_o, GateLatency
   ));
   /* verilator lint_on TICKCOUNT */
+  logic port_open;
+  assign port_open = hit_req_ready_o || query_ready_o || attr_arvalid_o || desc_arvalid_o
+      || attr_rready_o || desc_rready_o || pready_o;
+
   no_ready_in_reset_a :
-  assert property (@(posedge clk_i)
-    !rst_ni |-> !hit_req_ready_o && !query_ready_o && !attr_arvalid_o && !desc_arvalid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !port_open);
+  no_ready_first_cycle_a :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !port_open);
 `endif
 
 endmodule

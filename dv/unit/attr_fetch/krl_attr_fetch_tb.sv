@@ -266,6 +266,7 @@ module krl_attr_fetch_tb;
       end
 
       // RREADY from the second cycle after reset
+      if (since_reset == 0 && (rready || arvalid)) fail("RREADY or ARVALID in the first cycle");
       if (since_reset != 0 && !rready) fail("RREADY low out of reset");
 
       // AR order, payload and stability

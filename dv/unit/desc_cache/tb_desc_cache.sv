@@ -589,6 +589,10 @@ module tb_desc_cache;
       cyc++;
     end
     if (rst_n) begin
+      if (cyc == 0 && (lookup_ready || arvalid || rready)) begin
+        fail("port ready or valid in the first cycle after reset");
+      end
+      if (cyc > 0 && !rready) fail("rready low after the first cycle after reset");
       base_pin = base_cur;
       sample ();
       ->sampled_ev;

@@ -364,8 +364,8 @@ module tb_krl_intake;
     frees_test = 0;
   endfunction
 
-  // Inputs in reset. A request waits so that the first cycle after reset
-  // can take it.
+  // Inputs in reset. A request waits through the first cycle after reset,
+  // where ready is still low, and must be taken later.
   task automatic drive_reset();
     hit_req_valid <= 1'b1;
     hit_req <= draw_request();
@@ -391,11 +391,12 @@ module tb_krl_intake;
     // Accept and lookup
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
-    if (!phase && lookup_ready && free_count_prev > 0 && !hit_req_ready) begin
+    if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready) begin
       fail("not ready with a tag free since the last cycle");
     end
     free_count_prev = free_count;
-    if (first_after_reset && !hit_req_ready) fail("no accept in the first cycle after reset");
+    if (first_after_reset && hit_req_ready) fail("ready in the first cycle after reset");
+    if (accept && test_cyc < 2) fail("hit accepted before the second even cycle after reset");
     if (accept) begin
       t = int'(lookup_tag);
       screen_model(hit_req, status, flushed);

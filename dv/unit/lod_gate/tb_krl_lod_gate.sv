@@ -438,17 +438,29 @@ module tb_krl_lod_gate;
     level_hist[level]++;
   endfunction
 
+  // Ready rule: cleared by reset, set by the first clock edge with reset high
+  logic ready_expected;
+  bit   query_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_expected <= 1'b0;
+    else ready_expected <= 1'b1;
+  end
+
   // Every cycle: answers due, acceptance against the state before this cycle's write, then the
   // write. Inputs change only at the falling edge, and DUT outputs are sampled before they update.
   always @(posedge clk) begin
     int c;
     expect_t x;
     c = cyc + 1;
+    query_hold = rst_n && query_valid && !query_ready;
     if (!rst_n) begin
       if (query_ready) fail("query ready in reset");
       if (rsp_valid) fail("answer in reset");
     end else begin
-      if (!query_ready) fail("query ready low out of reset");
+      if (query_ready != ready_expected) begin
+        fail($sformatf("query ready %0d, expected %0d", query_ready, ready_expected));
+      end
       if (rsp_valid) begin
         if (pending.size() == 0) begin
           fail("answer without a query");
@@ -660,29 +672,31 @@ module tb_krl_lod_gate;
   endfunction
 
   // The driver runs just after the falling edge, so that a directed query queued at that edge
-  // goes out in the same cycle.
+  // goes out in the same cycle. A query that was not taken is held, as the traversal unit must.
   always @(negedge clk) begin
     directed_t entry;
     #1;
-    query_valid = 1'b0;
-    query_req.qid = 8'($urandom);
-    query_req.group = 6'($urandom);
-    query_req.w = $urandom;
-    query_req.gamma = $urandom;
-    query_req.t = $urandom;
-    cur_forced_level = -1;
-    cur_forced_status = -1;
-    cur_sweep = -1;
-    if (directed.size() != 0 && directed[0].min_cycle <= cyc) begin
-      entry = directed.pop_front();
-      query_valid = 1'b1;
-      query_req = entry.req;
-      cur_forced_level = entry.forced_level;
-      cur_forced_status = entry.forced_status;
-      cur_sweep = entry.sweep;
-    end else if (query_mode == QueryRandom && $urandom_range(99) < valid_pct) begin
-      query_valid = 1'b1;
-      query_req   = random_query();
+    if (!query_hold) begin
+      query_valid = 1'b0;
+      query_req.qid = 8'($urandom);
+      query_req.group = 6'($urandom);
+      query_req.w = $urandom;
+      query_req.gamma = $urandom;
+      query_req.t = $urandom;
+      cur_forced_level = -1;
+      cur_forced_status = -1;
+      cur_sweep = -1;
+      if (directed.size() != 0 && directed[0].min_cycle <= cyc) begin
+        entry = directed.pop_front();
+        query_valid = 1'b1;
+        query_req = entry.req;
+        cur_forced_level = entry.forced_level;
+        cur_forced_status = entry.forced_status;
+        cur_sweep = entry.sweep;
+      end else if (query_mode == QueryRandom && $urandom_range(99) < valid_pct) begin
+        query_valid = 1'b1;
+        query_req   = random_query();
+      end
     end
   end
 
@@ -940,6 +954,7 @@ module tb_krl_lod_gate;
   endtask
 
   initial begin
+    int accepted_before;
     errors = 0;
     worst_differ_margin = 0.0;
     cyc = 0;
@@ -964,6 +979,7 @@ module tb_krl_lod_gate;
     rst_n = 1'b1;
     query_mode = QueryIdle;
     directed_query(5, FpNan, 0, 0, 0, 2);
+    if (n_accepted != 1) fail("query of the first cycle after reset not taken exactly once");
     directed_query(5, FpOne, 0, 0, 0, 0);
     query_mode = QueryRandom;
     valid_pct  = 100;
@@ -1001,7 +1017,11 @@ module tb_krl_lod_gate;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     query_mode = QueryIdle;
+    accepted_before = n_accepted;
     directed_query(9, FpOne, FpPosInf, FpOne, 0, 3);
+    if (n_accepted != accepted_before + 1) begin
+      fail("query of the first cycle after reset not taken exactly once");
+    end
     query_mode = QueryRandom;
     valid_pct  = 90;
     for (int g = 0; g < NumGroups; g += 3) begin

@@ -16,6 +16,14 @@ module tb_regs;
     #1 rst_n = 1'b0;
   end
 
+  // Ready rule: cleared by reset, set by the first clock edge with reset high
+  logic ready_expected;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_expected <= 1'b0;
+    else ready_expected <= 1'b1;
+  end
+
   logic                                                                       psel;
   logic                                                                       penable;
   logic                                                                       pwrite;
@@ -161,13 +169,13 @@ module tb_regs;
 
   // Checks of this cycle's outputs, then the model's next state
   function automatic void check_cycle();
-    bit access = psel && penable;
+    bit access = psel && penable && ready_expected;
     bit wr = access && pwrite;
     int unsigned addr = 32'(paddr);
     int kind = event_valid ? kind_of(event_status) : -1;
     int unsigned inv_data = pwdata & strobe_mask(pstrb);
 
-    if (!pready) fail("pready low out of reset");
+    if (pready != ready_expected) fail($sformatf("pready %0d, expected %0d", pready, ready_expected));
     if (access) begin
       if (pslverr != !mapped(addr)) fail($sformatf("pslverr %0d at %03h", pslverr, addr));
       if (!pwrite && mapped(addr) && prdata != read_value(addr)) begin
@@ -273,6 +281,7 @@ module tb_regs;
 
   initial begin
     static int seed = 1;
+    int reads_before;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     errors = 0;
@@ -316,13 +325,23 @@ module tb_regs;
       if ($urandom_range(3) == 0) @(negedge clk);
     end
 
-    // Reset in mid-traffic
+    // Reset in mid-traffic, with an access in its access phase in the first cycle
     event_pct = 0;
     @(negedge clk);
     rst_n = 1'b0;
     model_reset();
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 'h018;
     repeat (2) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    reads_before = n_reads;
+    repeat (2) @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (n_reads != reads_before + 1) fail("access in the first cycle: no single wait state");
+    @(negedge clk);
     for (int unsigned a = 0; a < 'h64; a += 4) begin
       apb(1'b0, a, 0, 0);
       @(negedge clk);

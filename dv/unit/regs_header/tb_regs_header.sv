@@ -140,6 +140,7 @@ module tb_regs_header
     pstrb   = '0;
     rst_n   = 1'b0;
     repeat (3) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
 
     // Offsets
