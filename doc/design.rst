@@ -124,8 +124,10 @@ older is waiting. ARID is the low four bits of the tag, so at most eight tags
 share an ID and an eight-deep FIFO per ID holds the rest of each outstanding
 tag in order. The R channel is registered first. Beat 0 (UVs and two normals)
 goes into a 128 x 256 RAM and word 8 of beat 1 (the third normal) into a
-128 x 32 RAM, both written at the tag. At RLAST the tag is reported done with
-an error flag that covers both beats.
+128 x 32 RAM, both written at the tag. A build without the curvature term has
+no use for the normals, so it keeps only the six UV words of beat 0 in a
+128 x 192 RAM. At RLAST the tag is reported done with an error flag that
+covers both beats.
 
 Descriptor cache
 ================
@@ -225,28 +227,43 @@ with a write mask, so APB writes one level at a time.
 RAMs
 ====
 
+A per-tag row holds only what the build uses. The cone table row is a base
+group of 183 bits, plus 288 bits of curvature operands and 64 bits of
+major-axis weights in builds with those features. The reorder-buffer row is 82
+bits, plus 46 bits of minor level and major axis in builds with the
+anisotropic footprint. ``krl_pkg`` packs the groups of a build into the row and
+unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
+64-bit macro columns, so the macro count follows the width.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 25 25 25 25
 
    * - Storage
-     - Size
+     - Default build
+     - Minimal build
      - Form
    * - Cone table
      - 128 x 535
-     - Register-file macros
+     - 128 x 183
+     - 9 and 3 register-file macros
    * - Record buffer
      - 128 x 256 and 128 x 32
-     - Register-file macros and flops
+     - 128 x 192
+     - 4 and 3 macros, the 128 x 32 part in flops
    * - Attribute request queue
+     - 128 x 49
      - 128 x 49
      - One register-file macro
    * - Reorder-buffer results
      - 128 x 128
-     - Register-file macros
+     - 128 x 82
+     - Two register-file macros
    * - Gate error table
      - 64 x 512
-     - Eight register-file macros with write masks
+     - none
+     - Eight 64 x 64 register-file macros with write masks
    * - Descriptor store
+     - 64 x 32
      - 64 x 32
      - Flops

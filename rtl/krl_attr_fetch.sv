@@ -2,8 +2,8 @@
 //
 // Record requests are queued in a RAM in arrival order and issued on AR, with
 // the tag's low bits as ARID. Each ID keeps an in-order FIFO of its tags' high
-// bits, so a returning beat finds its tag from RID alone. Beat 0 and the used
-// word of beat 1 are written into the record buffer at that tag, and the last
+// bits, so a returning beat finds its tag from RID alone. The record words the
+// build uses are written into the record buffer at that tag, and the last
 // beat reports the tag done with any error response from either beat.
 module krl_attr_fetch
   import krl_pkg::*;
@@ -62,6 +62,8 @@ module krl_attr_fetch
   localparam int unsigned BeatWords = AxiDataW / Fp32W;
   localparam int unsigned NumVerts = 3;
   localparam int unsigned NrmFirstWord = 2 * NumVerts;
+  localparam int unsigned KeptWords = Cfg.en_curvature ? BeatWords : NrmFirstWord;
+  localparam int unsigned KeptW = KeptWords * Fp32W;
   localparam logic [AxiLenW-1:0] ArLen = AxiLenW'(RecordBeats - 1);
   localparam logic [AxiSizeW-1:0] ArSize = AxiSizeW'($clog2(AxiDataW / 8));
 
@@ -176,15 +178,15 @@ module krl_attr_fetch
   assign arqos_o   = '0;
 
   // Outstanding reads per ID
-  seq_t                ar_seq;
-  seq_t [  NumIds-1:0] id_head;
-  logic [  NumIds-1:0] id_empty;
-  logic [  NumIds-1:0] id_full;
-  logic                beat_valid_q;
-  logic [ AttrIdW-1:0] beat_id_q;
-  logic                beat_last_q;
-  logic                beat_err_q;
-  logic [AxiDataW-1:0] beat_data_q;
+  seq_t               ar_seq;
+  seq_t [ NumIds-1:0] id_head;
+  logic [ NumIds-1:0] id_empty;
+  logic [ NumIds-1:0] id_full;
+  logic               beat_valid_q;
+  logic [AttrIdW-1:0] beat_id_q;
+  logic               beat_last_q;
+  logic               beat_err_q;
+  logic [  KeptW-1:0] beat_data_q;
 
   if (TagW > AttrIdW) begin : gen_seq
     assign ar_seq = ar_q.tag[TagW-1:AttrIdW];
@@ -243,7 +245,7 @@ module krl_attr_fetch
 
   always_ff @(posedge clk_i) begin
     if (rvalid_i && rready_o) begin
-      beat_data_q <= rdata_i;
+      beat_data_q <= rdata_i[KeptW-1:0];
     end
   end
 
@@ -275,12 +277,14 @@ module krl_attr_fetch
   assign done_err_o   = beat_err_q || first_err_q[beat_id_q];
 
   // Record buffer
-  logic [BeatWords-1:0][Fp32W-1:0] beat0_words;
-  logic [    Fp32W-1:0]            beat1_word;
+  // Only builds with the curvature term keep the normals, two of them in beat 0 and the third
+  // as the first word of beat 1.
+  logic [KeptWords-1:0][ Fp32W-1:0] beat0_words;
+  logic [ NumVerts-1:0][2*OctW-1:0] normals;
 
   krl_ram_1r1w #(
       .Depth(NumTags),
-      .Width(AxiDataW)
+      .Width(KeptW)
   ) u_beat0_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -292,29 +296,37 @@ module krl_attr_fetch
       .rd_data_o(beat0_words)
   );
 
-  // Word 8, the last normal, leads beat 1
-  krl_ram_1r1w #(
-      .Depth(NumTags),
-      .Width(Fp32W)
-  ) u_beat1_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .wr_en_i  (beat_valid_q && beat_second),
-      .wr_addr_i(beat_tag),
-      .wr_data_i(beat_data_q[Fp32W-1:0]),
-      .rd_en_i  (rd_valid_i),
-      .rd_addr_i(rd_tag_i),
-      .rd_data_o(beat1_word)
-  );
+  if (Cfg.en_curvature) begin : gen_normals
+    logic [Fp32W-1:0] beat1_word;
+
+    krl_ram_1r1w #(
+        .Depth(NumTags),
+        .Width(Fp32W)
+    ) u_beat1_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (beat_valid_q && beat_second),
+        .wr_addr_i(beat_tag),
+        .wr_data_i(beat_data_q[Fp32W-1:0]),
+        .rd_en_i  (rd_valid_i),
+        .rd_addr_i(rd_tag_i),
+        .rd_data_o(beat1_word)
+    );
+
+    assign normals = {beat1_word, beat0_words[NrmFirstWord+1], beat0_words[NrmFirstWord]};
+  end else begin : gen_no_normals
+    logic unused_rdata;
+
+    assign unused_rdata = ^rdata_i[AxiDataW-1:KeptW];
+    assign normals = '0;
+  end
 
   always_comb begin
     for (int k = 0; k < NumVerts; k++) begin
       rd_data_o.uv[k][0] = beat0_words[2*k];
       rd_data_o.uv[k][1] = beat0_words[2*k+1];
     end
-    rd_data_o.nrm[0] = beat0_words[NrmFirstWord];
-    rd_data_o.nrm[1] = beat0_words[NrmFirstWord+1];
-    rd_data_o.nrm[2] = beat1_word;
+    rd_data_o.nrm = normals;
   end
 
   // Assertions

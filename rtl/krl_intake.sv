@@ -72,7 +72,7 @@ module krl_intake
     krl_status_e status;
   } tag_info_t;
 
-  localparam int unsigned ConeW = $bits(krl_cone_entry_t);
+  localparam int unsigned ConeW = cone_row_w(Cfg);
   localparam int unsigned InfoW = $bits(tag_info_t);
 
   logic                      tag_avail;
@@ -110,6 +110,7 @@ module krl_intake
   logic        [NumTags-1:0] desc_err_q;
   logic        [NumTags-1:0] ready;
 
+  logic        [  ConeW-1:0] cone_rd;
   tag_info_t                 info_wr;
   tag_info_t                 info_rd;
   logic                      disp_info_valid_q;
@@ -266,7 +267,11 @@ module krl_intake
       .disp_tag_o  (disp_tag_o)
   );
 
-  // Cone table
+  // Cone table, holding the fields of this build only
+  if (ConeRowMaxW != $bits(krl_cone_entry_t)) begin : gen_bad_cone_row
+    $error("krl_intake: the cone table field groups do not cover the cone entry");
+  end
+
   krl_ram_1r1w #(
       .Depth(NumTags),
       .Width(ConeW)
@@ -275,11 +280,13 @@ module krl_intake
       .rst_ni   (rst_ni),
       .wr_en_i  (pos_done_valid_i),
       .wr_addr_i(pos_done_tag_i),
-      .wr_data_i(pos_done_i),
+      .wr_data_i(ConeW'(cone_row_pack(Cfg, pos_done_i))),
       .rd_en_i  (disp_valid_o),
       .rd_addr_i(disp_tag_o),
-      .rd_data_o(disp_cone_o)
+      .rd_data_o(cone_rd)
   );
+
+  assign disp_cone_o = cone_row_unpack(Cfg, ConeRowMaxW'(cone_rd));
 
   // Secondary flag and screening status, written at accept
   assign info_wr.secondary = hit_req_i.secondary;

@@ -195,6 +195,30 @@ package krl_pkg;
     fp32_t       axis_b2;
   } krl_cone_entry_t;
 
+  // Cone table field groups, stored only in the builds that use them
+  typedef struct packed {
+    fp32_t    w_hit;
+    fp32_t    gamma;
+    krl_log_t log_w;
+    krl_log_t log_cd;
+    krl_log_t log_cc;
+    krl_log_t log_dd;
+    logic     w_zero;
+    logic     cd_zero;
+    logic     cc_zero;
+  } krl_cone_base_t;
+
+  typedef struct packed {
+    fp32_t [2:0] curv_q1;
+    fp32_t [2:0] curv_q2;
+    fp32_t [2:0] curv_dir;
+  } krl_cone_curv_t;
+
+  typedef struct packed {
+    fp32_t axis_b1;
+    fp32_t axis_b2;
+  } krl_cone_aniso_t;
+
   // Per-hit state handed to the attribute phase at dispatch
   typedef struct packed {
     logic [TagMaxW-1:0] tag;
@@ -233,6 +257,20 @@ package krl_pkg;
     fp32_t            w_out;
     fp32_t            gamma_out;
   } krl_result_t;
+
+  // Reorder-buffer field groups
+  typedef struct packed {
+    krl_status_e status;
+    krl_lod_t    lod;
+    fp32_t       w_out;
+    fp32_t       gamma_out;
+  } krl_result_base_t;
+
+  typedef struct packed {
+    krl_lod_t         lod_minor;
+    logic [AxisW-1:0] axis_u;
+    logic [AxisW-1:0] axis_v;
+  } krl_result_aniso_t;
 
   // Register values used by the hit path
   typedef struct packed {
@@ -320,6 +358,137 @@ package krl_pkg;
 
   function automatic logic status_is_error(krl_status_e status);
     return status[StatusW-1];
+  endfunction
+
+  // Stored rows
+  // A cone table or reorder-buffer row holds only the field groups of the build's features. The
+  // unpacked entry and result types keep every field, and the groups a build leaves out are
+  // zero there, so synthesis removes them.
+  localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
+  localparam int unsigned ConeCurvW = $bits(krl_cone_curv_t);
+  localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
+  localparam int unsigned ConeRowMaxW = ConeBaseW + ConeCurvW + ConeAnisoW;
+  localparam int unsigned ResultBaseW = $bits(krl_result_base_t);
+  localparam int unsigned ResultAnisoW = $bits(krl_result_aniso_t);
+  localparam int unsigned ResultRowMaxW = ResultBaseW + ResultAnisoW;
+
+  typedef logic [ConeRowMaxW-1:0] krl_cone_row_t;
+  typedef logic [ResultRowMaxW-1:0] krl_result_row_t;
+
+  function automatic int unsigned cone_row_w(krl_cfg_t cfg);
+    return ConeBaseW + (cfg.en_curvature ? ConeCurvW : 0) + (cfg.en_aniso ? ConeAnisoW : 0);
+  endfunction
+
+  function automatic int unsigned result_row_w(krl_cfg_t cfg);
+    return ResultBaseW + (cfg.en_aniso ? ResultAnisoW : 0);
+  endfunction
+
+  function automatic krl_cone_row_t cone_row_pack(krl_cfg_t cfg, krl_cone_entry_t cone);
+    krl_cone_base_t  base;
+    krl_cone_curv_t  curv;
+    krl_cone_aniso_t aniso;
+    krl_cone_row_t   row;
+    base.w_hit    = cone.w_hit;
+    base.gamma    = cone.gamma;
+    base.log_w    = cone.log_w;
+    base.log_cd   = cone.log_cd;
+    base.log_cc   = cone.log_cc;
+    base.log_dd   = cone.log_dd;
+    base.w_zero   = cone.w_zero;
+    base.cd_zero  = cone.cd_zero;
+    base.cc_zero  = cone.cc_zero;
+    curv.curv_q1  = cone.curv_q1;
+    curv.curv_q2  = cone.curv_q2;
+    curv.curv_dir = cone.curv_dir;
+    aniso.axis_b1 = cone.axis_b1;
+    aniso.axis_b2 = cone.axis_b2;
+
+    row = ConeRowMaxW'(base);
+    if (cfg.en_curvature) begin
+      row = (row << ConeCurvW) | ConeRowMaxW'(curv);
+    end
+    if (cfg.en_aniso) begin
+      row = (row << ConeAnisoW) | ConeRowMaxW'(aniso);
+    end
+    return row;
+  endfunction
+
+  function automatic krl_cone_entry_t cone_row_unpack(krl_cfg_t cfg, krl_cone_row_t row);
+    krl_cone_base_t  base;
+    krl_cone_curv_t  curv;
+    krl_cone_aniso_t aniso;
+    krl_cone_entry_t cone;
+    krl_cone_row_t   rest;
+    rest  = row;
+    aniso = '0;
+    curv  = '0;
+    if (cfg.en_aniso) begin
+      aniso = rest[ConeAnisoW-1:0];
+      rest  = rest >> ConeAnisoW;
+    end
+    if (cfg.en_curvature) begin
+      curv = rest[ConeCurvW-1:0];
+      rest = rest >> ConeCurvW;
+    end
+    base          = rest[ConeBaseW-1:0];
+
+    cone.w_hit    = base.w_hit;
+    cone.gamma    = base.gamma;
+    cone.log_w    = base.log_w;
+    cone.log_cd   = base.log_cd;
+    cone.log_cc   = base.log_cc;
+    cone.log_dd   = base.log_dd;
+    cone.w_zero   = base.w_zero;
+    cone.cd_zero  = base.cd_zero;
+    cone.cc_zero  = base.cc_zero;
+    cone.curv_q1  = curv.curv_q1;
+    cone.curv_q2  = curv.curv_q2;
+    cone.curv_dir = curv.curv_dir;
+    cone.axis_b1  = aniso.axis_b1;
+    cone.axis_b2  = aniso.axis_b2;
+    return cone;
+  endfunction
+
+  function automatic krl_result_row_t result_row_pack(krl_cfg_t cfg, krl_result_t result);
+    krl_result_base_t  base;
+    krl_result_aniso_t aniso;
+    krl_result_row_t   row;
+    base.status     = result.status;
+    base.lod        = result.lod;
+    base.w_out      = result.w_out;
+    base.gamma_out  = result.gamma_out;
+    aniso.lod_minor = result.lod_minor;
+    aniso.axis_u    = result.axis_u;
+    aniso.axis_v    = result.axis_v;
+
+    row             = ResultRowMaxW'(base);
+    if (cfg.en_aniso) begin
+      row = (row << ResultAnisoW) | ResultRowMaxW'(aniso);
+    end
+    return row;
+  endfunction
+
+  function automatic krl_result_t result_row_unpack(krl_cfg_t cfg, krl_result_row_t row);
+    krl_result_base_t  base;
+    krl_result_aniso_t aniso;
+    krl_result_t       result;
+    krl_result_row_t   rest;
+    rest  = row;
+    aniso = '0;
+    if (cfg.en_aniso) begin
+      aniso = rest[ResultAnisoW-1:0];
+      rest  = rest >> ResultAnisoW;
+    end
+    base             = rest[ResultBaseW-1:0];
+
+    result.status    = base.status;
+    result.lod       = base.lod;
+    result.lod_minor = aniso.lod_minor;
+    result.axis_u    = aniso.axis_u;
+    result.axis_v    = aniso.axis_v;
+    result.w_out     = base.w_out;
+    result.gamma_out = base.gamma_out;
+    return result;
   endfunction
 
 endpackage

@@ -42,7 +42,7 @@ module krl_rob
   // pick is already reading.
   localparam int unsigned OutDepth = 3;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
-  localparam int unsigned ResultW = $bits(krl_result_t);
+  localparam int unsigned ResultW = result_row_w(Cfg);
 
   logic                      pick_valid;
   logic        [  WarpW-1:0] pick_warp;
@@ -79,7 +79,11 @@ module krl_rob
       .head_o        (head_o)
   );
 
-  // Result and lane rows
+  // Result and lane rows, the result holding the fields of this build only
+  if (ResultRowMaxW != $bits(krl_result_t)) begin : gen_bad_result_row
+    $error("krl_rob: the result field groups do not cover the result");
+  end
+
   krl_ram_1r1w #(
       .Depth(NumTags),
       .Width(ResultW)
@@ -88,7 +92,7 @@ module krl_rob
       .rst_ni   (rst_ni),
       .wr_en_i  (res_valid_i),
       .wr_addr_i(res_tag_i),
-      .wr_data_i(res_i),
+      .wr_data_i(ResultW'(result_row_pack(Cfg, res_i))),
       .rd_en_i  (pick_valid),
       .rd_addr_i(pick_tag),
       .rd_data_o(result_rd)
@@ -128,7 +132,7 @@ module krl_rob
   assign free_tag_o = read_tag_q;
 
   // Response assembly
-  assign result = krl_result_t'(result_rd);
+  assign result = result_row_unpack(Cfg, ResultRowMaxW'(result_rd));
 
   always_comb begin
     rsp_in           = '0;
