@@ -29,6 +29,14 @@ is accepted, and checks every field when the response leaves. It keeps one
 queue per warp, so per-warp order and exactly-once delivery are checked on
 every response. A cycle watchdog fails a run that stops making progress.
 
+The reset tests (``reset``, ``query_reset``, ``reset_fill`` and
+``reset_apb``) also check the reset rule at every release of reset. Every
+ready and ``ARVALID`` toward a requester or the memory, and both ``RREADY``
+outputs, must be low while ``rst_ni`` is low and in the first cycle after it
+rises, and ``pready_o``, both ``RREADY`` outputs and, with the gate,
+``query_ready_o`` must be high from the second cycle. A hit presented in the
+first cycle is accepted in cycle 2 and a query in cycle 1.
+
 .. list-table:: Top-level tests (``dv/tests.list``)
    :header-rows: 1
    :widths: 20 80
@@ -67,10 +75,29 @@ every response. A cycle watchdog fails a run that stops making progress.
        failing fills with merged waiters, and 80 textures cycling through the
        64 entries.
    * - ``reset``
-     - Reset in mid-traffic, then a hit and an APB access in the first cycle
-       after reset.
+     - Reset with a response stalled and reads outstanding on both ports,
+       then a hit and an APB access presented in the first cycle after reset.
+       The hit must be accepted in cycle 2, and an APB access whose access
+       phase falls in the first cycle sees one wait state.
+   * - ``reset_fill``
+     - Reset while hits wait merged on a pending descriptor fill. The
+       descriptors change while reset is asserted, so hits of the same
+       texture after reset must fetch again and see the new contents.
+   * - ``reset_apb``
+     - Reset in the setup phase and in the access phase of a write to each
+       writable register, under traffic. Every register must read its reset
+       value afterwards, starting with a read in the first cycle.
+   * - ``desc_base_change``
+     - The 48-bit descriptor base changed by two writes, in either order,
+       under traffic. Hits accepted after the second write must see the new
+       table, and hits between the writes the intermediate or the new one.
    * - ``latency``
-     - Response time beyond the read latency for descriptor hits.
+     - Response time beyond the read latency for descriptor hits, one hit at
+       a time.
+   * - ``latency_warps``
+     - The same limit with 4, 12 and 32 warps each holding one descriptor
+       hit, so that every hit is at its warp's head while others compete
+       for dispatch.
    * - ``throughput``, ``throughput_burst``
      - Sustained hit rate with interleaved warps and with back-to-back lanes
        of one warp.

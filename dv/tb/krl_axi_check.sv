@@ -69,8 +69,16 @@ module krl_axi_check
              arqos_i
              ));
 
+  // RREADY from the second cycle after reset
+  logic out_of_reset;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   r_ready :
-  assert property (@(posedge clk_i) rst_ni |-> rready_i)
+  assert property (@(posedge clk_i) rst_ni && out_of_reset |-> rready_i)
   else tb_error($sformatf("%s: RREADY low out of reset", Name));
 
   // Outstanding reads

@@ -35,6 +35,7 @@ module krl_axi_mem
 
   // Completed reads by address, for the latency measurement
   longint unsigned read_latency[logic [AddrW-1:0]];
+  longint unsigned read_done[logic [AddrW-1:0]];
 
   function automatic int unsigned draw_latency();
     return knobs.lat_min + $urandom_range(knobs.lat_max - knobs.lat_min);
@@ -118,6 +119,7 @@ module krl_axi_mem
         current.next_beat++;
         if (current.next_beat == current.beats) begin
           read_latency[current.address] = cycle - current.ar_cycle;
+          read_done[current.address] = cycle;
           remove(current);
           current = null;
         end

@@ -14,6 +14,7 @@ class krl_hit_item;
   krl_lod_regs_t used_regs[$];
 
   longint unsigned accept_cycle;
+  longint unsigned response_cycle;
   int unsigned idle_before = 0;
   int group = -1;
   real w_hit_magnitude;

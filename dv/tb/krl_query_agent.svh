@@ -212,9 +212,9 @@ always @(posedge clk) begin
   end
 end
 
-// Gate present: ready whenever out of reset
+// Gate present: ready from the second cycle after reset
 query_ready_high :
-assert property (@(posedge clk) Cfg.en_gate && rst_n |-> query_ready)
+assert property (@(posedge clk) Cfg.en_gate && rst_n && cycles_since_reset != 0 |-> query_ready)
 else tb_error("query_ready low out of reset in a build with the gate");
 
 // Register writes without pausing hits, for the gate's registers

@@ -17,6 +17,8 @@ class krl_scoreboard;
   int unsigned kind_count[NumKinds];
   longint unsigned last_latency = 0;
   krl_hit_item last_item;
+  bit keep_returned = 0;
+  krl_hit_item returned[$];
   longint unsigned latency_max = 0;
   real latency_sum = 0;
 
@@ -97,6 +99,8 @@ class krl_scoreboard;
     if (item.req.secondary && seen.w_out[31]) past_focus++;
     last_latency = cycle - item.accept_cycle;
     last_item = item;
+    item.response_cycle = cycle;
+    if (keep_returned) returned.push_back(item);
     latency_max = cycle - item.accept_cycle > latency_max ? cycle - item.accept_cycle : latency_max;
     latency_sum += real'(cycle - item.accept_cycle);
 

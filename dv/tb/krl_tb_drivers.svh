@@ -89,15 +89,11 @@ initial begin
   pprot = '0;
 end
 
-task automatic apb_access(input logic [ApbAddrW-1:0] address, input bit write,
-                          input logic [ApbDataW-1:0] wdata, input logic [ApbStrbW-1:0] strobe,
-                          output logic [ApbDataW-1:0] rdata, output bit error, input bit now = 0);
-  if (!now) begin
-    @(posedge clk);
-    #0.1;
-  end
+// Wait states of the last access, counted in its access phase
+int unsigned apb_wait_states = 0;
 
-  // Setup
+task automatic apb_setup(input logic [ApbAddrW-1:0] address, input bit write,
+                         input logic [ApbDataW-1:0] wdata, input logic [ApbStrbW-1:0] strobe);
   psel = 1'b1;
   penable = 1'b0;
   pwrite = write;
@@ -105,19 +101,41 @@ task automatic apb_access(input logic [ApbAddrW-1:0] address, input bit write,
   pwdata = write ? wdata : ApbDataW'($urandom);
   pstrb = write ? strobe : '0;
   pprot = AxiProtW'($urandom);
-  @(posedge clk);
-  #0.1;
+endtask
 
-  // Access
+// Access phase, from just after the edge that ends the setup phase
+task automatic apb_complete(output logic [ApbDataW-1:0] rdata, output bit error);
   penable = 1'b1;
+  apb_wait_states = 0;
   forever begin
     @(negedge clk);
     if (pready && rst_n) break;
+    apb_wait_states++;
   end
   rdata = prdata;
   error = pslverr;
   @(posedge clk);
   #0.1;
+  psel = 1'b0;
+  penable = 1'b0;
+  pwdata = ApbDataW'($urandom);
+endtask
+
+task automatic apb_access(input logic [ApbAddrW-1:0] address, input bit write,
+                          input logic [ApbDataW-1:0] wdata, input logic [ApbStrbW-1:0] strobe,
+                          output logic [ApbDataW-1:0] rdata, output bit error, input bit now = 0);
+  if (!now) begin
+    @(posedge clk);
+    #0.1;
+  end
+  apb_setup(address, write, wdata, strobe);
+  @(posedge clk);
+  #0.1;
+  apb_complete(rdata, error);
+endtask
+
+// The APB master is reset with the block, so an access cut by reset is dropped.
+task automatic apb_drop();
   psel = 1'b0;
   penable = 1'b0;
   pwdata = ApbDataW'($urandom);

@@ -23,6 +23,41 @@ always @(posedge clk) begin
   end
 end
 
+// Reset rule of the reset tests
+// Every ready and ARVALID toward a requester or the memory is low in reset and in the first cycle
+// after it, and the readies that do not wait for a phase are high from the second cycle. Only the
+// reset tests turn this on, so that the other tests keep their own verdicts.
+bit reset_rule_checks = 0;
+int unsigned first_cycles_checked = 0;
+
+function automatic string port_levels();
+  return $sformatf(
+      "hit ready %0d query ready %0d pready %0d arvalid %0d/%0d rready %0d/%0d",
+      hit_req_ready,
+      query_ready,
+      pready,
+      attr_arvalid,
+      desc_arvalid,
+      attr_rready,
+      desc_rready
+  );
+endfunction
+
+always @(posedge clk) begin
+  if (reset_rule_checks) begin
+    if (!rst_n || cycles_since_reset == 0) begin
+      if (hit_req_ready || query_ready || pready || attr_arvalid || desc_arvalid || attr_rready ||
+          desc_rready)
+        tb_error($sformatf("%s: %s", !rst_n ? "in reset" : "first cycle after reset", port_levels()
+                 ));
+      if (rst_n) first_cycles_checked++;
+    end else if (cycles_since_reset == 1) begin
+      if (!pready || !attr_rready || !desc_rready || (Cfg.en_gate && !query_ready))
+        tb_error($sformatf("second cycle after reset: %s", port_levels()));
+    end
+  end
+end
+
 // Hit request ready only on even cycles after reset
 hit_ready_even :
 assert property (@(posedge clk) disable iff (!rst_n) hit_req_ready |-> cycles_since_reset[0] == 1'b0)
@@ -36,9 +71,9 @@ assert property (@(posedge clk) disable iff (!rst_n) hit_rsp_valid && !hit_rsp_r
 ))
 else tb_error("hit response dropped or changed while stalled");
 
-// No wait states on APB
+// No wait states on APB from the second cycle after reset
 apb_ready :
-assert property (@(posedge clk) rst_n |-> pready)
+assert property (@(posedge clk) rst_n && cycles_since_reset != 0 |-> pready)
 else tb_error("pready low out of reset");
 
 // Query port of a build without the gate

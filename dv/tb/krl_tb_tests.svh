@@ -324,8 +324,10 @@ task automatic test_registers();
     apb_write(unmapped[i], 32'h0000_0100);
     apb_read(unmapped[i], data, error);
     if (error != expect_slverr(unmapped[i]))
-      tb_error($sformatf("APB read %h: PSLVERR %0d, expected %0d", unmapped[i], error,
-                         expect_slverr(unmapped[i])));
+      tb_error(
+          $sformatf(
+          "APB read %h: PSLVERR %0d, expected %0d", unmapped[i], error, expect_slverr(unmapped[i])
+          ));
   end
   apb_expect(RegLodBias, 32'h0000_2b12, "LOD_BIAS after misaligned writes");
   apb_expect(RegLodMax, 32'h0000_0a00, "LOD_MAX after unmapped writes");
@@ -411,14 +413,19 @@ function automatic logic [31:0] regs_value_lo();
   return desc_base_shadow[31:0];
 endfunction
 
-// New descriptor contents for a texture, then an invalidate
-task automatic change_desc(logic [TexIdW-1:0] tex_id, bit all_textures);
+// New size in a texture's descriptor
+function automatic void rewrite_desc(logic [TexIdW-1:0] tex_id);
   desc_words_t words;
   logic [AddrW-1:0] address = scene.desc_address(tex_id);
-  pause_hits();
   memory.read_desc(address, words);
   words[0] = {16'($urandom_range(4095)), 16'($urandom_range(4095))};
   memory.write_desc(address, words);
+endfunction
+
+// New descriptor contents for a texture, then an invalidate
+task automatic change_desc(logic [TexIdW-1:0] tex_id, bit all_textures);
+  pause_hits();
+  rewrite_desc(tex_id);
   apb_write(RegInvalidate, all_textures ? 32'h8000_0000 : 32'(tex_id));
   resume_hits();
 endtask
@@ -427,43 +434,74 @@ endtask
 task automatic test_reset();
   logic [31:0] data;
   bit error;
+  int unsigned first_cycles;
   knobs.hits = 400;
   knobs.lat_min = 100;
   knobs.lat_max = 300;
+  knobs.desc_hit_target = 0.7;
+  reset_rule_checks = 1;
   start();
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 4; round++) begin
     krl_hit_item first;
+    longint unsigned limit;
     apb_write(RegLodBias, 32'h0000_0180);
     knobs.rsp_stall = 0.0;
     queue_hits(knobs.hits);
 
-    // Stall the texture unit until a response waits and reads are outstanding.
+    // Stall the texture unit until a response waits and reads are outstanding on both ports.
     wait_cycles(150 + 40 * round);
     knobs.rsp_stall = 1.0;
-    while (!(hit_rsp_valid && attr_check.outstanding != 0)) @(posedge clk);
+    limit = cycle + 2000;
+    while (!(hit_rsp_valid && attr_check.outstanding != 0 && desc_check.outstanding != 0)) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        tb_error("reset: no cycle with a stalled response and reads outstanding on both ports");
+        break;
+      end
+    end
     wait_cycles($urandom_range(5));
-    $display("reset: asserted with %0d hits and %0d attribute reads outstanding",
-             scoreboard.outstanding, attr_check.outstanding);
+    $display("reset: asserted with %0d hits, %0d attribute and %0d descriptor reads outstanding",
+             scoreboard.outstanding, attr_check.outstanding, desc_check.outstanding);
     assert_reset();
     knobs.rsp_stall = 0.0;
 
     // Hit and APB access wait in the first cycle after reset.
     first = scene.next_hit();
     send_queue.push_front(first);
-    repeat (4) @(posedge clk);
-    #0.1;
-    rst_n = 1'b1;
-    case (round)
-      0: apb_access(RegId, 1'b0, '0, '0, data, error, 1);
-      1: apb_access(RegLodBias, 1'b0, '0, '0, data, error, 1);
-      default: apb_access(RegLodBias, 1'b1, 32'h0000_0040, 4'b1111, data, error, 1);
-    endcase
+    first_cycles = first_cycles_checked;
+    if (round < 3) begin
+      repeat (4) @(posedge clk);
+      #0.1;
+      rst_n = 1'b1;
+      case (round)
+        0: apb_access(RegId, 1'b0, '0, '0, data, error, 1);
+        1: apb_access(RegLodBias, 1'b0, '0, '0, data, error, 1);
+        default: apb_access(RegLodBias, 1'b1, 32'h0000_0040, 4'b1111, data, error, 1);
+      endcase
+      if (apb_wait_states != 0)
+        tb_error($sformatf(
+                 "reset: APB setup phase in the first cycle saw %0d wait states", apb_wait_states));
+    end else begin
+      // The setup phase falls in the last cycle of reset, so the access phase is the first cycle.
+      repeat (3) @(posedge clk);
+      #0.1;
+      apb_setup(RegLodBias, 1'b1, 32'h0000_0040, 4'b1111);
+      @(posedge clk);
+      #0.1;
+      rst_n = 1'b1;
+      apb_complete(data, error);
+      if (apb_wait_states != 1)
+        tb_error($sformatf(
+                 "reset: APB access phase in the first cycle saw %0d wait states, expected one",
+                 apb_wait_states
+                 ));
+    end
     if (error) tb_error("APB access in the first cycle after reset: PSLVERR");
     if (round == 0 && data != KrlIdValue) tb_error($sformatf("ID read after reset: %h", data));
     if (round == 1 && data != lod_word(LodBiasReset))
       tb_error($sformatf("LOD_BIAS after reset: %h, expected the reset value", data));
-    if (round == 2) begin
+    if (round >= 2) begin
       apb_expect(RegLodBias, 32'h0000_0040, "LOD_BIAS written in the first cycle");
       regs_shadow.lod_bias = 14'h0040;
       scoreboard.add_regs_candidate(regs_shadow);
@@ -472,7 +510,404 @@ task automatic test_reset();
     drain();
     $display("reset: first hit after reset accepted in cycle %0d", first_accept_after_reset);
     if (scoreboard.last_item == null) tb_error("reset: no hit returned after reset");
+    if (first_accept_after_reset != 2)
+      tb_error($sformatf(
+               "reset: hit presented in the first cycle accepted in cycle %0d, expected 2",
+               first_accept_after_reset
+               ));
+    if (first_cycles_checked != first_cycles + 1)
+      tb_error("reset: the first cycle after reset was not checked");
     check_counters();
+  end
+endtask
+
+// Reset cutting a descriptor fill with merged waiters
+function automatic bit fill_pending(logic [AddrW-1:0] address);
+  foreach (desc_mem.pending[i]) if (desc_mem.pending[i].address == address) return 1;
+  return 0;
+endfunction
+
+task automatic test_reset_fill();
+  knobs.hits = 200;
+  knobs.rsp_stall = 0.1;
+  reset_rule_checks = 1;
+  start();
+
+  for (int round = 0; round < 6; round++) begin
+    logic [TexIdW-1:0] tex_id = scene.ColdTexBase + TexIdW'(16'h5000 + round);
+    logic [ AddrW-1:0] address;
+    int unsigned accepted_before, waiters = 0, first_cycles;
+    longint unsigned limit;
+
+    // Traffic on a warm cache
+    knobs.lat_min = 50;
+    knobs.lat_max = 200;
+    queue_hits(knobs.hits);
+    wait_cycles($urandom_range(400, 200));
+
+    // Ten hits of one cold texture ahead of the traffic, on a slow fill
+    knobs.lat_min = 800;
+    knobs.lat_max = 800;
+    pause_hits();
+    for (int i = 0; i < 10; i++) send_queue.push_front(texture_hit(tex_id, 0));
+    resume_hits();
+    address = scene.desc_address(tex_id);
+    accepted_before = scoreboard.accepted;
+    limit = cycle + 600;
+    while (!(fill_pending(
+        address
+    ) && scoreboard.accepted >= accepted_before + 8)) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        tb_error("reset_fill: the cold texture's fill or its hits did not start");
+        break;
+      end
+    end
+    wait_cycles($urandom_range(300));
+    for (int warp = 0; warp < 32; warp++)
+    foreach (scoreboard.pending[warp][i])
+    if (scoreboard.pending[warp][i].req.tex_id == tex_id) waiters++;
+    $display("reset_fill: asserted with %0d hits waiting on a pending fill, %0d hits outstanding",
+             waiters, scoreboard.outstanding);
+    if (!fill_pending(address)) tb_error("reset_fill: the fill returned before reset");
+    if (waiters < 4) tb_error($sformatf("reset_fill: only %0d hits on the pending fill", waiters));
+    assert_reset();
+
+    // A cache entry that outlived reset would now serve a wrong size.
+    rewrite_desc(tex_id);
+    foreach (scene.hot_textures[i]) rewrite_desc(scene.hot_textures[i]);
+    knobs.lat_min = 50;
+    knobs.lat_max = 200;
+
+    // The same texture from the first cycle after reset, then traffic
+    for (int i = 0; i < 6; i++) send_queue.push_back(texture_hit(tex_id, 0));
+    queue_hits(knobs.hits / 2);
+    first_cycles = first_cycles_checked;
+    release_reset($urandom_range(6, 1));
+    drain();
+    if (first_accept_after_reset != 2)
+      tb_error($sformatf(
+               "reset_fill: hit presented in the first cycle accepted in cycle %0d, expected 2",
+               first_accept_after_reset
+               ));
+    if (first_cycles_checked != first_cycles + 1)
+      tb_error("reset_fill: the first cycle after reset was not checked");
+    check_counters();
+  end
+endtask
+
+// Reset cutting an APB write in its setup or access phase
+function automatic logic [31:0] reset_value(logic [ApbAddrW-1:0] address);
+  case (address)
+    RegId: return KrlIdValue;
+    RegFeatures: return {29'h0, Cfg.en_gate, Cfg.en_curvature, Cfg.en_aniso};
+    RegLodBias: return lod_word(LodBiasReset);
+    RegLodMin: return lod_word(LodMinReset);
+    RegLodMax: return lod_word(LodMaxReset);
+    RegNdClamp: return lod_word(NdClampReset);
+    default: return 0;
+  endcase
+endfunction
+
+logic [ApbAddrW-1:0] reset_addresses[$] = '{
+    RegId,
+    RegFeatures,
+    RegLodBias,
+    RegLodMin,
+    RegLodMax,
+    RegNdClamp,
+    RegDescBaseLo,
+    RegDescBaseHi,
+    RegInvalidate,
+    RegStatus
+};
+
+task automatic check_reset_values();
+  foreach (reset_addresses[i])
+    apb_expect(reset_addresses[i], reset_value(reset_addresses[i]), "reset value");
+  for (int k = 0; k < NumKinds; k++)
+    apb_expect(RegCntBase + ApbAddrW'(4 * k), 0, $sformatf("COUNT_%0d reset value", k));
+  if (Cfg.en_gate) begin
+    gate_expect(RegGateAddr, "GATE_ADDR reset value");
+    gate_expect(RegGateData, "GATE_DATA reads zero");
+    for (int g = 0; g < Cfg.num_groups; g++) begin
+      gate_expect(budget_address(g), $sformatf("GROUP_BUDGET[%0d] reset value", g));
+      gate_expect(levels_address(g), $sformatf("GROUP_LEVELS[%0d] reset value", g));
+    end
+  end
+endtask
+
+// Every writable register away from its reset value
+task automatic registers_away();
+  apb_write(RegLodBias, 32'(14'($urandom_range(2047)) - 14'd1024) | 32'h1);
+  apb_write(RegLodMin, 32'(14'($urandom_range(2048)) - 14'd2560));
+  apb_write(RegLodMax, 32'(14'($urandom_range(4095, 1024))));
+  apb_write(RegNdClamp, 32'(14'($urandom_range(2048)) - 14'd2304));
+  apb_write(RegDescBaseHi, 32'($urandom_range(255, 1)));
+  apb_write(RegDescBaseLo, {11'($urandom), 21'h0} | 32'h0020_0000);
+  if (Cfg.en_gate) begin
+    gate_write(RegGateAddr, {20'h0, 4'($urandom), 2'b00, 6'($urandom)} | 32'h1);
+    for (int i = 0; i < 4; i++) begin
+      int unsigned group = $urandom_range(Cfg.num_groups - 1);
+      gate_write(budget_address(group), $urandom | 32'h1);
+      gate_write(levels_address(group), 32'($urandom_range(16, 1)));
+    end
+  end
+endtask
+
+task automatic test_reset_apb();
+  logic [ApbAddrW-1:0] targets[$] = '{
+      RegLodBias,
+      RegLodMin,
+      RegLodMax,
+      RegNdClamp,
+      RegDescBaseLo,
+      RegDescBaseHi,
+      RegInvalidate,
+      RegStatus,
+      RegCntBase + 12'd12
+  };
+  logic [31:0] data;
+  bit error;
+  knobs.hits = 120;
+  knobs.rsp_stall = 0.2;
+  knobs.fetch_err = 0.1;
+  knobs.desc_err = 0.05;
+  reset_rule_checks = 1;
+  if (Cfg.en_gate) begin
+    targets.push_back(RegGateAddr);
+    targets.push_back(RegGateData);
+    targets.push_back(budget_address($urandom_range(Cfg.num_groups - 1)));
+    targets.push_back(levels_address($urandom_range(Cfg.num_groups - 1)));
+  end
+  start();
+
+  for (int round = 0; round < 2 * targets.size(); round++) begin
+    logic [ApbAddrW-1:0] address = targets[round%targets.size()];
+    bit in_access = round >= targets.size();
+    logic [31:0] value = $urandom | 32'h8000_0101;
+    int unsigned first_cycles;
+    string phase;
+
+    // Registers written and hits in flight
+    queue_hits(knobs.hits);
+    registers_away();
+    wait_cycles($urandom_range(200, 20));
+
+    // The write that reset cuts
+    @(posedge clk);
+    #0.1;
+    apb_setup(address, 1'b1, value, 4'b1111);
+    if (in_access) begin
+      @(posedge clk);
+      #0.1;
+      penable = 1'b1;
+    end
+    phase = in_access ? "access" : "setup";
+    $display("reset_apb: reset in the %s phase of a write of %h to %h with %0d hits outstanding",
+             phase, value, address, scoreboard.outstanding);
+    assert_reset();
+    apb_drop();
+
+    // A hit and a read of the same register in the first cycle after reset
+    send_queue.push_back(scene.next_hit());
+    first_cycles = first_cycles_checked;
+    repeat ($urandom_range(6, 1)) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    apb_access(address, 1'b0, '0, '0, data, error, 1);
+    if (error || apb_wait_states != 0)
+      tb_error(
+          $sformatf(
+          "reset_apb: read in the first cycle: PSLVERR %0d, %0d wait states", error, apb_wait_states
+          ));
+    else if (data !== reset_value(address))
+      tb_error($sformatf(
+               "reset_apb: %h reads %h in the first cycle, expected its reset value %h",
+               address,
+               data,
+               reset_value(
+                   address
+               )
+               ));
+    check_reset_values();
+
+    // Traffic on the reset values
+    queue_hits(knobs.hits / 2);
+    drain();
+    if (first_accept_after_reset != 2)
+      tb_error($sformatf(
+               "reset_apb: hit presented in the first cycle accepted in cycle %0d, expected 2",
+               first_accept_after_reset
+               ));
+    if (first_cycles_checked != first_cycles + 1)
+      tb_error("reset_apb: the first cycle after reset was not checked");
+    check_counters();
+  end
+endtask
+
+// 48-bit descriptor base changed by two writes under traffic
+function automatic logic [31:0] desc_size_at(logic [AddrW-1:0] base, logic [TexIdW-1:0] tex_id);
+  desc_words_t words;
+  memory.read_desc(base + AddrW'(tex_id) * DescSize, words);
+  return words[0];
+endfunction
+
+function automatic void write_fresh_desc(logic [AddrW-1:0] base, logic [TexIdW-1:0] tex_id);
+  desc_words_t words = scene.desc_for(tex_id);
+  words[0] = {16'($urandom_range(4095)), 16'($urandom_range(4095))};
+  memory.write_desc(base + AddrW'(tex_id) * DescSize, words);
+endfunction
+
+task automatic test_desc_base_change();
+  int unsigned between = 0, changed = 0, compared = 0, accepted_last = 0;
+  knobs.hits = 400;
+  knobs.rsp_stall = 0.1;
+  start();
+  queue_hits(knobs.hits);
+
+  for (int round = 0; round < 10; round++) begin
+    logic [AddrW-1:0] base_old = desc_base_shadow;
+    logic [AddrW-1:0] base_new = base_old;
+    logic [AddrW-1:0] base_middle;
+    bit high_first = round % 2 == 1;
+    int unsigned accepted_first;
+    while (base_new[47:32] == base_old[47:32] || base_new[31:21] == base_old[31:21])
+    base_new = {16'($urandom_range(255, 1)), 11'($urandom), 21'h0};
+    base_middle = high_first ? {base_new[47:32], base_old[31:0]} :
+        {base_old[47:32], base_new[31:0]};
+
+    // New sizes for the hot textures at both new bases, so that a stale descriptor shows
+    foreach (scene.hot_textures[i]) begin
+      write_fresh_desc(base_middle, scene.hot_textures[i]);
+      write_fresh_desc(base_new, scene.hot_textures[i]);
+    end
+    wait_cycles($urandom_range(300, 60));
+
+    // Low and high halves in either order, with hits accepted between them
+    if (high_first) apb_write(RegDescBaseHi, 32'(base_new[47:32]));
+    else apb_write(RegDescBaseLo, base_new[31:0]);
+    accepted_first = scoreboard.accepted;
+    wait_cycles(round < 2 ? 0 : $urandom_range(100, 2));
+    if (high_first) apb_write(RegDescBaseLo, base_new[31:0]);
+    else apb_write(RegDescBaseHi, 32'(base_new[47:32]));
+    between += scoreboard.accepted - accepted_first;
+    accepted_last = scoreboard.accepted;
+    if (desc_base_shadow != base_new)
+      tb_error($sformatf(
+               "desc_base_change: base %h after both writes, meant %h", desc_base_shadow, base_new
+               ));
+
+    foreach (scene.hot_textures[i]) begin
+      logic [TexIdW-1:0] tex_id = scene.hot_textures[i];
+      compared++;
+      if (desc_size_at(
+              base_old, tex_id
+          ) != desc_size_at(
+              base_new, tex_id
+          ) && desc_size_at(
+              base_middle, tex_id
+          ) != desc_size_at(
+              base_new, tex_id
+          ))
+        changed++;
+    end
+    if (send_queue.size() < 200) queue_hits(knobs.hits);
+  end
+  drain();
+  check_counters();
+  $display("desc_base_change: %0d hits accepted between the two writes, %0d after the last",
+           between, scoreboard.accepted - accepted_last);
+  $display("desc_base_change: %0d of %0d hot textures change size at every step", changed,
+           compared);
+  if (between == 0) tb_error("desc_base_change: no hit accepted between the two writes");
+  if (changed + 2 < compared) tb_error("desc_base_change: too few descriptors differ by base");
+endtask
+
+// Latency of descriptor hits with one hit in flight in each of several warps
+function automatic bit warp_idle(int unsigned warp);
+  if (scoreboard.pending[warp].size() != 0) return 0;
+  if (presented != null && presented.req.warp == WarpW'(warp)) return 0;
+  foreach (send_queue[i]) if (send_queue[i].req.warp == WarpW'(warp)) return 0;
+  return 1;
+endfunction
+
+// RLASTs of other hits just before a slow hit's own, which compete for its dispatch
+function automatic void report_slow_hit(krl_hit_item slow, longint unsigned extra);
+  longint unsigned done = attr_mem.read_done[slow.req.rec_addr];
+  int unsigned near = 0;
+  foreach (scoreboard.returned[i]) begin
+    krl_hit_item item = scoreboard.returned[i];
+    if (item != slow && attr_mem.read_done.exists(
+            item.req.rec_addr
+        ) && attr_mem.read_done[item.req.rec_addr] + 8 > done &&
+            attr_mem.read_done[item.req.rec_addr] <= done)
+      near++;
+  end
+  $display("latency_warps: warp %0d is %0d cycles beyond its read of %0d (%0d from accept), %s",
+           slow.req.warp, extra, attr_mem.read_latency[slow.req.rec_addr],
+           slow.response_cycle - slow.accept_cycle,
+           $sformatf("%0d other RLASTs in the 8 cycles up to its own", near));
+endfunction
+
+task automatic test_latency_warps();
+  int unsigned warp_counts[3] = '{4, 12, 32};
+  knobs.hits = 600;
+  knobs.desc_hit_target = 1.0;
+  start();
+  queue_hits(64);
+  drain();
+  scoreboard.keep_returned = 1;
+
+  foreach (warp_counts[phase]) begin
+    int unsigned warps = warp_counts[phase];
+    int unsigned sent = 0, measured = 0, in_flight_max = 0, over = 0;
+    int unsigned desc_reads = desc_mem.reads;
+    longint unsigned worst = 0;
+    real total = 0;
+    scoreboard.returned.delete();
+    while (sent < knobs.hits) begin
+      for (int warp = 0; warp < int'(warps) && sent < knobs.hits; warp++)
+      if (warp_idle(warp)) begin
+        krl_hit_item item = scene.next_hit();
+        item.req.warp = WarpW'(warp);
+        send_queue.push_back(item);
+        sent++;
+      end
+      @(posedge clk);
+      if (scoreboard.outstanding > in_flight_max) in_flight_max = scoreboard.outstanding;
+    end
+    drain();
+
+    foreach (scoreboard.returned[i]) begin
+      krl_hit_item item = scoreboard.returned[i];
+      longint unsigned extra;
+      if (!attr_mem.read_latency.exists(item.req.rec_addr)) begin
+        tb_error("latency_warps: no attribute read seen for a hit");
+        continue;
+      end
+      extra = item.response_cycle - item.accept_cycle - attr_mem.read_latency[item.req.rec_addr];
+      if (extra > 40) begin
+        over++;
+        if (over <= 5) report_slow_hit(item, extra);
+      end
+      worst = extra > worst ? extra : worst;
+      total += real'(extra);
+      measured++;
+    end
+    $display("latency_warps: %0d warps, up to %0d hits in flight: mean %.1f, worst %0d cycles %s",
+             warps, in_flight_max, total / measured, worst, "beyond the read (limit 40)");
+    if (measured != knobs.hits)
+      tb_error($sformatf("latency_warps: %0d of %0d hits measured", measured, knobs.hits));
+    if (desc_mem.reads != desc_reads)
+      tb_error($sformatf("latency_warps: %0d descriptor misses", desc_mem.reads - desc_reads));
+    if (over != 0)
+      tb_error($sformatf(
+               "latency_warps: %0d of %0d hits over 40 cycles beyond the read, worst %0d",
+               over,
+               measured,
+               worst
+               ));
   end
 endtask
 
@@ -716,6 +1151,10 @@ task automatic run_test(string name);
     "monotonic": test_monotonic();
     "registers": test_registers();
     "reset": test_reset();
+    "reset_fill": test_reset_fill();
+    "reset_apb": test_reset_apb();
+    "desc_base_change": test_desc_base_change();
+    "latency_warps": test_latency_warps();
     "latency": test_latency();
     "desc_races": test_desc_races();
     "throughput": test_throughput(0);

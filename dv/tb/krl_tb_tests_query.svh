@@ -625,12 +625,14 @@ task automatic test_query_reset();
   knobs.hits = 400;
   knobs.lat_min = 100;
   knobs.lat_max = 300;
+  reset_rule_checks = 1;
   start();
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 4; round++) begin
     krl_hit_item first_hit;
     krl_query_req_t first_query;
     int unsigned answered_before;
+    int unsigned first_cycles;
     program_random_groups(0, 8);
     knobs.rsp_stall = 0.0;
     queue_hits(knobs.hits);
@@ -659,23 +661,45 @@ task automatic test_query_reset();
     first_hit = scene.next_hit();
     send_queue.push_front(first_hit);
     answered_before = query_answered;
-    repeat (4) @(posedge clk);
-    #0.1;
-    rst_n = 1'b1;
-    case (round)
-      0: apb_access(RegGateAddr, 1'b0, '0, '0, data, error, 1);
-      1: apb_access(budget_address(5), 1'b0, '0, '0, data, error, 1);
-      default: apb_access(levels_address(5), 1'b1, 32'h0000_0003, 4'b1111, data, error, 1);
-    endcase
+    first_cycles = first_cycles_checked;
+    if (round < 3) begin
+      repeat (4) @(posedge clk);
+      #0.1;
+      rst_n = 1'b1;
+      case (round)
+        0: apb_access(RegGateAddr, 1'b0, '0, '0, data, error, 1);
+        1: apb_access(budget_address(5), 1'b0, '0, '0, data, error, 1);
+        default: apb_access(levels_address(5), 1'b1, 32'h0000_0003, 4'b1111, data, error, 1);
+      endcase
+      if (apb_wait_states != 0)
+        tb_error($sformatf(
+                 "reset: APB setup phase in the first cycle saw %0d wait states", apb_wait_states));
+    end else begin
+      // The setup phase falls in the last cycle of reset, so the access phase is the first cycle.
+      repeat (3) @(posedge clk);
+      #0.1;
+      apb_setup(levels_address(5), 1'b1, 32'h0000_0003, 4'b1111);
+      @(posedge clk);
+      #0.1;
+      rst_n = 1'b1;
+      apb_complete(data, error);
+      if (apb_wait_states != 1)
+        tb_error($sformatf(
+                 "reset: APB access phase in the first cycle saw %0d wait states, expected one",
+                 apb_wait_states
+                 ));
+    end
     if (error) tb_error("reset: APB access in the first cycle after reset has PSLVERR");
     if (round < 2 && data != 0)
       tb_error($sformatf("reset: gate register read in the first cycle gives %h", data));
-    if (round == 2) gate_expect(levels_address(5), "GROUP_LEVELS[5] written in the first cycle");
+    if (round >= 2) gate_expect(levels_address(5), "GROUP_LEVELS[5] written in the first cycle");
 
+    // The query waits one cycle for its ready.
     wait_queries();
-    if (!query_accepted_since_reset || query_first_accept_after_reset != 0)
+    if (!query_accepted_since_reset || query_first_accept_after_reset != 1)
       tb_error($sformatf(
-               "reset: first query accepted %0d cycles after reset", query_first_accept_after_reset
+               "reset: query presented in the first cycle accepted in cycle %0d, expected 1",
+               query_first_accept_after_reset
                ));
     if (query_answered != answered_before + 1)
       tb_error($sformatf(
@@ -694,6 +718,13 @@ task automatic test_query_reset();
     wait_queries();
     drain();
     $display("reset: first hit after reset accepted in cycle %0d", first_accept_after_reset);
+    if (first_accept_after_reset != 2)
+      tb_error($sformatf(
+               "reset: hit presented in the first cycle accepted in cycle %0d, expected 2",
+               first_accept_after_reset
+               ));
+    if (first_cycles_checked != first_cycles + 1)
+      tb_error("reset: the first cycle after reset was not checked");
     check_counters();
   end
   $display("reset: %0d queries dropped in flight, none answered", query_dropped_by_reset);
