@@ -832,22 +832,25 @@ function automatic bit warp_idle(int unsigned warp);
   return 1;
 endfunction
 
-// RLASTs of other hits just before a slow hit's own, which compete for its dispatch
+// Other hits whose RLAST or response came close to a slow hit's own
 function automatic void report_slow_hit(krl_hit_item slow, longint unsigned extra);
   longint unsigned done = attr_mem.read_done[slow.req.rec_addr];
-  int unsigned near = 0;
+  int unsigned earlier = 0, later = 0, responses = 0;
   foreach (scoreboard.returned[i]) begin
     krl_hit_item item = scoreboard.returned[i];
-    if (item != slow && attr_mem.read_done.exists(
-            item.req.rec_addr
-        ) && attr_mem.read_done[item.req.rec_addr] + 8 > done &&
-            attr_mem.read_done[item.req.rec_addr] <= done)
-      near++;
+    longint unsigned other;
+    if (item == slow || !attr_mem.read_done.exists(item.req.rec_addr)) continue;
+    other = attr_mem.read_done[item.req.rec_addr];
+    if (other + 8 > done && other <= done) earlier++;
+    if (other > done && other <= done + 4) later++;
+    if (item.response_cycle + 8 > slow.response_cycle && item.response_cycle < slow.response_cycle)
+      responses++;
   end
-  $display("latency_warps: warp %0d is %0d cycles beyond its read of %0d (%0d from accept), %s",
+  $display("latency_warps: warp %0d is %0d cycles beyond its read of %0d (%0d from accept)",
            slow.req.warp, extra, attr_mem.read_latency[slow.req.rec_addr],
-           slow.response_cycle - slow.accept_cycle,
-           $sformatf("%0d other RLASTs in the 8 cycles up to its own", near));
+           slow.response_cycle - slow.accept_cycle);
+  $display("  other RLASTs: %0d in the 8 cycles up to its own, %0d in the 4 after", earlier, later);
+  $display("  other responses in the 8 cycles before its own: %0d", responses);
 endfunction
 
 task automatic test_latency_warps();
