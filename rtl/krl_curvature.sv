@@ -85,12 +85,6 @@ module krl_curvature
     $error("krl_curvature has a fixed latency of 25 cycles");
   end
 
-  // Delay lines shift every other cycle. Slot m of a line whose first register
-  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
-  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
-    return (read_cycle - load_cycle - 1) / 2;
-  endfunction
-
   localparam int unsigned EarlySlot = slot_for(0, DiffDotCycle);
   localparam int unsigned GammaSumSlot = slot_for(0, SumCycle);
   localparam int unsigned GammaOutSlot = slot_for(0, Latency);

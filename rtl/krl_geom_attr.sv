@@ -39,7 +39,6 @@ module krl_geom_attr
   localparam int unsigned NumCoords = 2;
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
-  localparam int unsigned CrossTerms = 8;
   localparam int unsigned CrossWinW = 96;
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
@@ -68,28 +67,11 @@ module krl_geom_attr
   localparam int unsigned CurvLatency = 25;
   localparam int unsigned Latency = Cfg.en_curvature ? CurvLatency : BaseCycle;
 
-  // Delay lines shift every other cycle. Slot m of a line whose first register
-  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
-  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
-    return (read_cycle - load_cycle - 1) / 2;
-  endfunction
-
   localparam int unsigned CtxSlot = slot_for(EdgeCycle, Latency);
   localparam int unsigned SizeSlot = slot_for(EdgeCycle, WhCycle);
   localparam int unsigned BaseSlot = slot_for(BaseCycle, Latency);
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
-
-  typedef struct packed {
-    fp32_t hi;
-    fp32_t lo;
-  } pair_t;
-
-  typedef struct packed {
-    fp32_t [CrossTerms-1:0] a;
-    fp32_t [CrossTerms-1:0] b;
-    logic [CrossTerms-1:0]  neg;
-  } cross_terms_t;
 
   typedef struct packed {
     krl_disp_info_t  info;
@@ -101,15 +83,6 @@ module krl_geom_attr
     logic [SizeW-1:0] height;
     logic [SizeW-1:0] width;
   } size_t;
-
-  // p * q - r * s from every partial product of the pairs
-  function automatic cross_terms_t cross_terms(pair_t p, pair_t q, pair_t r, pair_t s);
-    cross_terms_t terms;
-    terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
-    terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};
-    terms.neg = 8'b0000_1111;
-    return terms;
-  endfunction
 
   // Record screen
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv;
@@ -171,7 +144,7 @@ module krl_geom_attr
   end
 
   // UV edges: first edge on odd cycles, second on even cycles
-  pair_t edge_u, edge_v, edge1_u_q, edge1_v_q;
+  krl_fp_pair_t edge_u, edge_v, edge1_u_q, edge1_v_q;
 
   krl_fp_two_diff #(
       .Latency(DiffLat)
@@ -201,7 +174,7 @@ module krl_geom_attr
   end
 
   // A_uv = du1 * dv2 - du2 * dv1
-  cross_terms_t auv_terms;
+  krl_cross_terms_t auv_terms;
   fp32_t auv;
 
   assign auv_terms = cross_terms(edge1_u_q, edge_v, edge_u, edge1_v_q);

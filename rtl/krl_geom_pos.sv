@@ -38,7 +38,6 @@ module krl_geom_pos
 );
 
   localparam int unsigned NumAxes = 3;
-  localparam int unsigned CrossTerms = 8;
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned CrossWinW = 96;
   localparam int unsigned DotWinW = 64;
@@ -97,12 +96,6 @@ module krl_geom_pos
       BaseCycle, max_of(Cfg.en_curvature ? CurvLatency : 0, Cfg.en_aniso ? AxisLatency : 0)
   );
 
-  // Delay lines shift every other cycle. Slot m of a line whose first register
-  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
-  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
-    return (read_cycle - load_cycle - 1) / 2;
-  endfunction
-
   localparam int unsigned DirSlot = slot_for(LineLoadCycle, DotCycle);
   localparam int unsigned DirOutSlot = slot_for(LineLoadCycle, Latency);
   localparam int unsigned DirSideSlot = slot_for(LineLoadCycle, SideCycle + 1);
@@ -113,29 +106,9 @@ module krl_geom_pos
   localparam int unsigned WhitOutSlot = slot_for(WhitCycle + SopLat, Latency);
 
   typedef struct packed {
-    fp32_t hi;
-    fp32_t lo;
-  } pair_t;
-
-  typedef struct packed {
-    fp32_t [CrossTerms-1:0] a;
-    fp32_t [CrossTerms-1:0] b;
-    logic [CrossTerms-1:0]  neg;
-  } cross_terms_t;
-
-  typedef struct packed {
     logic [TagW-1:0] tag;
     fp32_t           gamma;
   } ctx_t;
-
-  // p * q - r * s from every partial product of the pairs
-  function automatic cross_terms_t cross_terms(pair_t p, pair_t q, pair_t r, pair_t s);
-    cross_terms_t terms;
-    terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
-    terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};
-    terms.neg = 8'b0000_1111;
-    return terms;
-  endfunction
 
   // Valid and input capture
   logic [Latency:1] valid_q;
@@ -169,7 +142,7 @@ module krl_geom_pos
   end
 
   // Edges: e1 on odd cycles, e2 on even cycles
-  pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
+  krl_fp_pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
 
   for (genvar k = 0; k < NumAxes; k++) begin : g_edge
     krl_fp_two_diff #(
@@ -192,8 +165,8 @@ module krl_geom_pos
   end
 
   // Cross products: cx then cy on one operator, cz then w_hit on the other
-  pair_t [NumAxes-1:0] edge2;
-  cross_terms_t cross_xy, cross_zw;
+  krl_fp_pair_t [NumAxes-1:0] edge2;
+  krl_cross_terms_t cross_xy, cross_zw;
   fp32_t cross_xy_res, cross_zw_res;
 
   always_comb begin
@@ -354,7 +327,7 @@ module krl_geom_pos
     fp32_t [NumAxes-1:0] q_res, q1_hold;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_q
-      pair_t first, second;
+      krl_fp_pair_t first, second;
       fp32_t [QTerms-1:0] q_a;
 
       assign first  = phase_i ? edge1_q[k] : edge2[k];
@@ -510,7 +483,7 @@ module krl_geom_pos
     // the dot products are rounded once.
 
     // Edges for the low parts
-    pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
+    krl_fp_pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
 
     always_ff @(posedge clk_i) begin
       if (!phase_i) begin
@@ -520,7 +493,7 @@ module krl_geom_pos
 
     // d x e as an exact product list: d[p] e[r] - d[q] e[s]
     function automatic void side_terms(
-        input fp32_t [NumAxes-1:0] dir, input pair_t [NumAxes-1:0] e, input logic swap,
+        input fp32_t [NumAxes-1:0] dir, input krl_fp_pair_t [NumAxes-1:0] e, input logic swap,
         input int unsigned k, output fp32_t [SideTerms-1:0] a, output fp32_t [SideTerms-1:0] b);
       int unsigned first, second;
       first = swap ? (k + 2) % NumAxes : (k + 1) % NumAxes;
@@ -567,8 +540,8 @@ module krl_geom_pos
     end
 
     // Low parts of c: cx then cy on one operator, cz on the other
-    pair_t [NumAxes-1:0] low_e1, low_e2;
-    cross_terms_t cross_low_xy, cross_low_z;
+    krl_fp_pair_t [NumAxes-1:0] low_e1, low_e2;
+    krl_cross_terms_t cross_low_xy, cross_low_z;
     fp32_t cross_low_xy_res, cross_low_z_res;
 
     always_comb begin

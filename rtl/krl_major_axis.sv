@@ -59,12 +59,6 @@ module krl_major_axis
   localparam int unsigned ScaleCycle = RsqrtCycle + SfuLat;
   localparam int unsigned Latency = ScaleCycle + 1;
 
-  // Delay lines shift every other cycle. Slot m of a line whose first register
-  // loads at the end of cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
-  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
-    return (read_cycle - load_cycle - 1) / 2;
-  endfunction
-
   localparam int unsigned FixSlot = slot_for(AlignCycle, ScaleCycle);
 
   typedef logic signed [SignedW-1:0] fix_t;

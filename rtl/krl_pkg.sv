@@ -356,6 +356,38 @@ package krl_pkg;
     return sfu_pos_lanes(cfg) + sfu_attr_lanes(cfg) + (cfg.en_gate ? 1 : 0);
   endfunction
 
+  // Exact FP32 values
+  // A value is held exactly as the unevaluated sum of two FP32 numbers, and a cross-product
+  // component p * q - r * s of two such values is the sum of every partial product.
+  localparam int unsigned CrossTerms = 8;
+
+  typedef struct packed {
+    fp32_t hi;
+    fp32_t lo;
+  } krl_fp_pair_t;
+
+  typedef struct packed {
+    fp32_t [CrossTerms-1:0] a;
+    fp32_t [CrossTerms-1:0] b;
+    logic [CrossTerms-1:0]  neg;
+  } krl_cross_terms_t;
+
+  function automatic krl_cross_terms_t cross_terms(krl_fp_pair_t p, krl_fp_pair_t q,
+                                                   krl_fp_pair_t r, krl_fp_pair_t s);
+    krl_cross_terms_t terms;
+    terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
+    terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};
+    terms.neg = 8'b0000_1111;
+    return terms;
+  endfunction
+
+  // Two-clock delay lines
+  // A line shifts every other cycle. Slot m of a line whose first register loads at the end of
+  // cycle k holds cycles k + 1 + 2m and k + 2 + 2m.
+  function automatic int unsigned slot_for(int unsigned load_cycle, int unsigned read_cycle);
+    return (read_cycle - load_cycle - 1) / 2;
+  endfunction
+
   function automatic logic status_is_error(krl_status_e status);
     return status[StatusW-1];
   endfunction
