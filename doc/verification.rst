@@ -29,13 +29,13 @@ is accepted, and checks every field when the response leaves. It keeps one
 queue per warp, so per-warp order and exactly-once delivery are checked on
 every response. A cycle watchdog fails a run that stops making progress.
 
-The reset tests (``reset``, ``query_reset``, ``reset_fill`` and
-``reset_apb``) also check the reset rule at every release of reset. Every
-ready and ``ARVALID`` toward a requester or the memory, and both ``RREADY``
+At every release of reset the testbench checks the reset rule. Every ready
+and ``ARVALID`` toward a requester or the memory, and both ``RREADY``
 outputs, must be low while ``rst_ni`` is low and in the first cycle after it
 rises, and ``pready_o``, both ``RREADY`` outputs and, with the gate,
-``query_ready_o`` must be high from the second cycle. A hit presented in the
-first cycle is accepted in cycle 2 and a query in cycle 1.
+``query_ready_o`` must be high from the second cycle. In the reset tests a
+hit presented in the first cycle must be accepted in cycle 2 and a query in
+cycle 1.
 
 .. list-table:: Top-level tests (``dv/tests.list``)
    :header-rows: 1

@@ -8,26 +8,9 @@ end
 
 always @(posedge clk) cycle <= cycle + 1;
 
-// Nothing is accepted in reset
-always @(posedge clk) begin
-  if (!rst_n) begin
-    if (hit_req_ready || query_ready || pready || attr_arvalid || desc_arvalid)
-      tb_error($sformatf(
-               "port active in reset: hit ready %0d query ready %0d pready %0d arvalid %0d/%0d",
-               hit_req_ready,
-               query_ready,
-               pready,
-               attr_arvalid,
-               desc_arvalid
-               ));
-  end
-end
-
-// Reset rule of the reset tests
-// Every ready and ARVALID toward a requester or the memory is low in reset and in the first cycle
-// after it, and the readies that do not wait for a phase are high from the second cycle. Only the
-// reset tests turn this on, so that the other tests keep their own verdicts.
-bit reset_rule_checks = 0;
+// Reset rule
+// Every ready and ARVALID toward a requester or the memory, and both RREADYs, are low in reset and
+// in the first cycle after it. The readies that do not wait for a phase are high from the second.
 int unsigned first_cycles_checked = 0;
 
 function automatic string port_levels();
@@ -44,17 +27,14 @@ function automatic string port_levels();
 endfunction
 
 always @(posedge clk) begin
-  if (reset_rule_checks) begin
-    if (!rst_n || cycles_since_reset == 0) begin
-      if (hit_req_ready || query_ready || pready || attr_arvalid || desc_arvalid || attr_rready ||
-          desc_rready)
-        tb_error($sformatf("%s: %s", !rst_n ? "in reset" : "first cycle after reset", port_levels()
-                 ));
-      if (rst_n) first_cycles_checked++;
-    end else if (cycles_since_reset == 1) begin
-      if (!pready || !attr_rready || !desc_rready || (Cfg.en_gate && !query_ready))
-        tb_error($sformatf("second cycle after reset: %s", port_levels()));
-    end
+  if (!rst_n || cycles_since_reset == 0) begin
+    if (hit_req_ready || query_ready || pready || attr_arvalid || desc_arvalid || attr_rready ||
+        desc_rready)
+      tb_error($sformatf("%s: %s", !rst_n ? "in reset" : "first cycle after reset", port_levels()));
+    if (rst_n) first_cycles_checked++;
+  end else if (cycles_since_reset == 1) begin
+    if (!pready || !attr_rready || !desc_rready || (Cfg.en_gate && !query_ready))
+      tb_error($sformatf("second cycle after reset: %s", port_levels()));
   end
 end
 

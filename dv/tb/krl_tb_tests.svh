@@ -439,7 +439,6 @@ task automatic test_reset();
   knobs.lat_min = 100;
   knobs.lat_max = 300;
   knobs.desc_hit_target = 0.7;
-  reset_rule_checks = 1;
   start();
 
   for (int round = 0; round < 4; round++) begin
@@ -530,7 +529,6 @@ endfunction
 task automatic test_reset_fill();
   knobs.hits = 200;
   knobs.rsp_stall = 0.1;
-  reset_rule_checks = 1;
   start();
 
   for (int round = 0; round < 6; round++) begin
@@ -673,7 +671,6 @@ task automatic test_reset_apb();
   knobs.rsp_stall = 0.2;
   knobs.fetch_err = 0.1;
   knobs.desc_err = 0.05;
-  reset_rule_checks = 1;
   if (Cfg.en_gate) begin
     targets.push_back(RegGateAddr);
     targets.push_back(RegGateData);

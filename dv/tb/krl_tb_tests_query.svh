@@ -625,7 +625,6 @@ task automatic test_query_reset();
   knobs.hits = 400;
   knobs.lat_min = 100;
   knobs.lat_max = 300;
-  reset_rule_checks = 1;
   start();
 
   for (int round = 0; round < 4; round++) begin
