@@ -553,6 +553,141 @@ task automatic test_latency();
   if (worst > 40) tb_error($sformatf("latency: %0d cycles beyond the read", worst));
 endtask
 
+// Accept-slot and tag-life accounting for the throughput tests
+// Every even cycle without an accept is charged to the first cause that holds, in the order of
+// the enum. The causes inside the block are read by hierarchical reference.
+typedef enum int {
+  SlotAccepted,
+  SlotNoHit,
+  SlotNoTag,
+  SlotTagNotPicked,
+  SlotLookupNoEntry,
+  SlotLookupFillFull,
+  SlotLookupDraining,
+  SlotOther,
+  NumSlotKinds
+} slot_kind_e;
+
+typedef struct {
+  longint unsigned cycle;
+  slot_kind_e kind;
+  int unsigned occupancy;
+} slot_record_t;
+
+typedef struct {
+  longint unsigned accept;
+  longint unsigned ar;
+  longint unsigned rlast;
+  longint unsigned dispatch;
+  longint unsigned result;
+  longint unsigned retire;
+  longint unsigned free;
+  bit read_seen;
+} tag_life_t;
+
+bit slot_monitor_on = 0;
+slot_record_t slot_log[$];
+tag_life_t tag_life[Cfg.num_tags];
+tag_life_t life_log[$];
+
+function automatic slot_kind_e slot_kind();
+  if (hit_req_valid && hit_req_ready) return SlotAccepted;
+  if (!hit_req_valid) return SlotNoHit;
+  if (!dut.u_intake.tag_avail)
+    return dut.u_intake.u_tag_alloc.free_q == '0 ? SlotNoTag : SlotTagNotPicked;
+  if (!dut.u_intake.lookup_ready_i) begin
+    if (dut.u_desc_cache.act_valid_q && !dut.u_desc_cache.act_go)
+      return dut.u_desc_cache.victim_ok ? SlotLookupFillFull : SlotLookupNoEntry;
+    return SlotLookupDraining;
+  end
+  return SlotOther;
+endfunction
+
+always @(posedge clk) begin
+  if (slot_monitor_on && rst_n) begin
+    if (!dut.phase_q)
+      slot_log.push_back('{cycle, slot_kind(), 32'($countones(dut.u_intake.allocated_q))});
+
+    // Tag life stamps
+    if (dut.u_intake.accept) begin
+      tag_life[dut.u_intake.new_tag] = '{default: 0};
+      tag_life[dut.u_intake.new_tag].accept = cycle;
+    end
+    if (attr_arvalid && attr_arready) begin
+      tag_life[dut.u_attr_fetch.ar_q.tag].ar = cycle;
+      tag_life[dut.u_attr_fetch.ar_q.tag].read_seen = 1;
+    end
+    if (dut.u_intake.attr_done_valid_i) tag_life[dut.u_intake.attr_done_tag_i].rlast = cycle;
+    if (dut.u_intake.disp_valid_o) tag_life[dut.u_intake.disp_tag_o].dispatch = cycle;
+    if (dut.u_rob.res_valid_i) tag_life[dut.u_rob.res_tag_i].result = cycle;
+    if (dut.u_rob.pick_valid) tag_life[dut.u_rob.pick_tag].retire = cycle;
+    if (dut.u_rob.free_valid_o) begin
+      tag_life[dut.u_rob.free_tag_o].free = cycle;
+      life_log.push_back(tag_life[dut.u_rob.free_tag_o]);
+    end
+  end
+end
+
+function automatic void report_slots(longint unsigned from_cycle, longint unsigned to_cycle);
+  int unsigned count[NumSlotKinds];
+  int unsigned slots = 0;
+  real occupancy = 0;
+  string names[NumSlotKinds] = '{
+      "accepted",
+      "no hit offered",
+      "no free tag",
+      "tag freed, not yet picked",
+      "lookup not ready, miss without an entry",
+      "lookup not ready, fill queue full",
+      "lookup not ready, draining after a stall",
+      "other"
+  };
+  real segment[6];
+  string segment_names[6] = '{
+      "accept to AR",
+      "AR to RLAST",
+      "RLAST to dispatch",
+      "dispatch to result",
+      "result to retire (reorder-buffer wait)",
+      "retire to free"
+  };
+  int unsigned lives = 0;
+  real life_total = 0;
+
+  foreach (count[k]) count[k] = 0;
+  foreach (slot_log[i]) begin
+    if (slot_log[i].cycle < from_cycle || slot_log[i].cycle >= to_cycle) continue;
+    count[slot_log[i].kind]++;
+    occupancy += real'(slot_log[i].occupancy);
+    slots++;
+  end
+  $display("accept slots: %0d even cycles from %0d to %0d", slots, from_cycle, to_cycle);
+  for (int k = 0; k < NumSlotKinds; k++)
+    $display("  %-42s %6d  %6.2f%%", names[k], count[k], 100.0 * real'(count[k]) / real'(slots));
+  $display("average tag occupancy: %.1f of %0d", occupancy / real'(slots), Cfg.num_tags);
+
+  foreach (segment[k]) segment[k] = 0;
+  foreach (life_log[i]) begin
+    tag_life_t life = life_log[i];
+    if (life.accept < from_cycle || life.accept >= to_cycle || !life.read_seen) continue;
+    segment[0] += real'(life.ar - life.accept);
+    segment[1] += real'(life.rlast - life.ar);
+    segment[2] += real'(life.dispatch - life.rlast);
+    segment[3] += real'(life.result - life.dispatch);
+    segment[4] += real'(life.retire - life.result);
+    segment[5] += real'(life.free - life.retire);
+    life_total += real'(life.free - life.accept);
+    lives++;
+  end
+  if (lives == 0) begin
+    tb_error("throughput: no tag life recorded in the window");
+    return;
+  end
+  $display("tag life, mean over %0d hits with a read: %.1f cycles from accept to free", lives,
+           life_total / real'(lives));
+  foreach (segment[k]) $display("  %-42s %6.1f", segment_names[k], segment[k] / real'(lives));
+endfunction
+
 // Sustained hit rate with every read returned as soon as it is due
 task automatic test_throughput(bit burst);
   int unsigned low, high;
@@ -560,6 +695,7 @@ task automatic test_throughput(bit burst);
   knobs.hits = 6000;
   knobs.warp_burst = burst;
   knobs.desc_hit_target = 0.91;
+  slot_monitor_on = 1;
   start();
   queue_hits(knobs.hits);
   drain();
@@ -568,6 +704,7 @@ task automatic test_throughput(bit burst);
   rate = real'(high - low) / real'(accept_log[high] - accept_log[low]);
   $display("throughput: %.4f hits per clock over hits %0d to %0d, at most %0d outstanding", rate,
            low, high, outstanding_max);
+  report_slots(accept_log[low], accept_log[high]);
   // One percent below the target is allowed for descriptor misses that bunch within the window.
   if (rate < 0.495) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
   if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
