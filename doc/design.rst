@@ -102,7 +102,12 @@ sends no read and no lookup. Its record and descriptor count as done from the
 start, so it still flows through both phases and keeps its place in its warp.
 
 Tags come from a free bitmap with one pre-picked free tag, so nothing needs
-initializing after reset. Per tag we keep allocated, position done, record
+initializing after reset. The pick goes round-robin over the tag's low four
+bits, which are also its AXI read ID, so consecutive reads use different IDs
+and one slow read holds back as few others as possible in the memory's
+in-order return. When every tag is in flight, a tag freed by the reorder
+buffer becomes the pre-picked tag at once, without a pass through the bitmap,
+and the next even cycle can accept a hit with it. Per tag we keep allocated, position done, record
 done, descriptor done and dispatched bits, plus the error flags. A tag is
 ready when the first four are set and the fifth is not. The dispatcher picks
 on odd cycles and issues on even ones, ready warp heads first (round-robin by
@@ -206,8 +211,10 @@ The reorder buffer keeps each warp's hits as a linked list of tags. Each warp
 holds its head and second tag in flops with their done flags, so the
 round-robin pick over the 32 warps reads only registered flags and one warp
 can retire every clock. A result for a warp head reaches the response port in
-three cycles. A tag is freed as soon as its result is read into the three-deep
-output queue, which therefore holds up to three responses beyond the 128 tags.
+three cycles. The retire pick frees the tag in the same cycle as it reads the
+result and lane rows, because a new owner of the tag writes them no earlier
+than its append. The three-deep output queue therefore holds up to three
+responses beyond the 128 tags.
 
 Geometry-LOD gate
 =================

@@ -118,7 +118,8 @@ module krl_intake
 
   // Tag free list
   krl_tag_alloc #(
-      .NumTags(NumTags)
+      .NumTags(NumTags),
+      .NumIds (Cfg.num_attr_ids)
   ) u_tag_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -1,9 +1,9 @@
 // Reorder buffer: per-warp in-order retirement of finished hits
 //
 // Results land in a tag-indexed RAM in any order, and the warp lists pick one
-// warp head that is done each clock. The pick reads the result and lane RAMs,
-// and the next cycle frees the tag and pushes the assembled response into a
-// small output queue. Picks are held back by a credit count that covers the
+// warp head that is done each clock. The pick frees the tag and reads the
+// result and lane RAMs, and the next cycle pushes the assembled response into
+// a small output queue. Picks are held back by a credit count that covers the
 // queue and the read in flight, so backpressure only stops retirement.
 module krl_rob
   import krl_pkg::*;
@@ -51,7 +51,6 @@ module krl_rob
 
   logic                      read_valid_q;
   logic        [  WarpW-1:0] read_warp_q;
-  logic        [   TagW-1:0] read_tag_q;
   logic        [ResultW-1:0] result_rd;
   logic        [  LaneW-1:0] lane_rd;
   krl_result_t               result;
@@ -113,19 +112,18 @@ module krl_rob
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_warp_q  <= '0;
-      read_tag_q   <= '0;
     end else begin
       read_valid_q <= pick_valid;
       if (pick_valid) begin
         read_warp_q <= pick_warp;
-        read_tag_q  <= pick_tag;
       end
     end
   end
 
-  // The response carries everything, so the tag is free once it is read.
-  assign free_valid_o = read_valid_q;
-  assign free_tag_o = read_tag_q;
+  // The tag is freed by the pick itself. Its rows are read in the same cycle,
+  // and a new owner writes them no earlier than its append, two cycles on.
+  assign free_valid_o = pick_valid;
+  assign free_tag_o = pick_tag;
 
   // Response assembly
   assign result = krl_result_t'(result_rd);
@@ -177,19 +175,13 @@ module krl_rob
   // Assertions
 `ifndef SYNTHESIS
   logic [NumTags-1:0] owned_q;
-  logic [NumTags-1:0] retired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q   <= '0;
-      retired_q <= '0;
+      owned_q <= '0;
     end else begin
       if (free_valid_o) begin
-        owned_q[free_tag_o]   <= 1'b0;
-        retired_q[free_tag_o] <= 1'b0;
-      end
-      if (pick_valid) begin
-        retired_q[pick_tag] <= 1'b1;
+        owned_q[free_tag_o] <= 1'b0;
       end
       if (append_valid_i) begin
         owned_q[append_tag_i] <= 1'b1;
@@ -201,13 +193,9 @@ module krl_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     append_valid_i |-> !owned_q[append_tag_i]);
   res_owned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_valid_i |-> owned_q[res_tag_i] && !retired_q[res_tag_i]);
-  free_retired_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_valid_o |-> owned_q[free_tag_o] && retired_q[free_tag_o]);
-  pick_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> !retired_q[pick_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_i |-> owned_q[res_tag_i]);
+  pick_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> owned_q[pick_tag]);
   rsp_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(

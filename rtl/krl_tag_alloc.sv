@@ -2,9 +2,11 @@
 //
 // A free bitmap, reset to all ones, and one tag picked from it ahead of time.
 // The held pick is consumed by an allocation and replaced in the next cycle,
-// which is enough because allocations come at most every second clock.
+// which is enough because allocations come at most every second clock. Picks
+// go round-robin over the tag's low bits, which are its AXI read ID.
 module krl_tag_alloc #(
     parameter int unsigned NumTags = 128,
+    parameter int unsigned NumIds = 16,
     localparam int unsigned TagW = $clog2(NumTags)
 ) (
     input  logic            clk_i,
@@ -16,12 +18,23 @@ module krl_tag_alloc #(
     input  logic [TagW-1:0] free_tag_i
 );
 
+  localparam int unsigned IdW = $clog2(NumIds);
+  localparam int unsigned TagsPerId = NumTags / NumIds;
+  localparam int unsigned SeqW = TagW - IdW;
+
   logic [NumTags-1:0] free_q;
   logic [NumTags-1:0] free_d;
+  logic [NumTags-1:0] free_by_id;
   logic               next_valid_q;
   logic [   TagW-1:0] next_tag_q;
+  logic [    IdW-1:0] id_ptr_q;
   logic               pick_found;
+  logic [   TagW-1:0] pick_index;
   logic [   TagW-1:0] pick_tag;
+
+  if (NumTags != 2 ** TagW || NumIds != 2 ** IdW || NumIds >= NumTags) begin : gen_cfg_error
+    $error("krl_tag_alloc: NumTags and NumIds must be powers of two, with fewer IDs than tags");
+  end
 
   // Bitmap update
   always_comb begin
@@ -43,26 +56,44 @@ module krl_tag_alloc #(
   end
 
   // Next free tag
-  krl_lowest_set #(
+  // We reorder the bitmap ID first, so a round-robin pick from the pointer's
+  // first tag takes the next ID that has a free tag. Consecutive reads then use
+  // different IDs, and a slow read holds back few others in the memory's
+  // in-order return.
+  always_comb begin
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      for (int unsigned seq = 0; seq < TagsPerId; seq++) begin
+        free_by_id[id*TagsPerId+seq] = free_q[seq*NumIds+id];
+      end
+    end
+  end
+
+  krl_rr_pick #(
       .Width(NumTags)
   ) u_pick (
-      .vec_i  (free_q),
+      .req_i  (free_by_id),
+      .ptr_i  ({id_ptr_q, SeqW'(0)}),
       .found_o(pick_found),
-      .index_o(pick_tag)
+      .index_o(pick_index)
   );
+
+  assign pick_tag = {pick_index[SeqW-1:0], pick_index[TagW-1:SeqW]};
 
   // The held pick stays free in the bitmap until it is allocated. A pick is
   // made only while none is held, from a bitmap that already lacks the last
-  // allocated tag.
+  // allocated tag. With the bitmap empty, a tag freed in this cycle is taken
+  // straight away, which saves the cycle through the bitmap when tags run out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b1;
       next_tag_q   <= '0;
+      id_ptr_q     <= '0;
     end else if (alloc_i) begin
       next_valid_q <= 1'b0;
+      id_ptr_q     <= next_tag_q[IdW-1:0] + 1'b1;
     end else if (!next_valid_q) begin
-      next_valid_q <= pick_found;
-      next_tag_q   <= pick_tag;
+      next_valid_q <= pick_found || free_valid_i;
+      next_tag_q   <= pick_found ? pick_tag : free_tag_i;
     end
   end
 
@@ -79,6 +110,8 @@ module krl_tag_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |-> !free_q[free_tag_i]);
   alloc_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |=> !alloc_i);
+  pick_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_found |-> free_q[pick_tag]);
 `endif
 
 endmodule

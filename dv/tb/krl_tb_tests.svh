@@ -663,7 +663,7 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
   end
   $display("accept slots: %0d even cycles from %0d to %0d", slots, from_cycle, to_cycle);
   for (int k = 0; k < NumSlotKinds; k++)
-    $display("  %-42s %6d  %6.2f%%", names[k], count[k], 100.0 * real'(count[k]) / real'(slots));
+  $display("  %-42s %6d  %6.2f%%", names[k], count[k], 100.0 * real'(count[k]) / real'(slots));
   $display("average tag occupancy: %.1f of %0d", occupancy / real'(slots), Cfg.num_tags);
 
   foreach (segment[k]) segment[k] = 0;

@@ -207,7 +207,7 @@ module tb_krl_rob;
       fail($sformatf("tag %0d of warp %0d freed out of order", free_tag, h.warp));
       return -1;
     end
-    if (!h.done || cycle < h.done_cycle + 2) begin
+    if (!h.done || cycle <= h.done_cycle) begin
       fail($sformatf("tag %0d freed before its result", free_tag));
     end
     void'(free_queue[h.warp].pop_front());
