@@ -95,11 +95,12 @@ Intake and dispatch
 
 The intake accepts a hit on an even cycle when a tag is free and the
 descriptor cache can take a lookup. Screening is combinational, so the lookup
-goes to the cache in the accept cycle itself. The attribute read request and
-the warp-list append follow one cycle later and the position phase starts on
-the next even cycle, two cycles after acceptance. A hit that fails screening
-sends no read and no lookup. Its record and descriptor count as done from the
-start, so it still flows through both phases and keeps its place in its warp.
+and the attribute read request leave in the accept cycle itself, and ARVALID
+rises one cycle later. The warp-list append follows one cycle after acceptance
+and the position phase starts on the next even cycle, two cycles after
+acceptance. A hit that fails screening sends no read and no lookup. Its record
+and descriptor count as done from the start, so it still flows through both
+phases and keeps its place in its warp.
 
 Tags come from a free bitmap with one pre-picked free tag, so nothing needs
 initializing after reset. The pick goes round-robin over the tag's low four
@@ -208,13 +209,15 @@ with two extra fraction bits so that the halves and the quarter stay exact,
 applies the n·d clamp, rounds to s5.8 and clamps. It takes three cycles.
 
 The reorder buffer keeps each warp's hits as a linked list of tags. Each warp
-holds its head and second tag in flops with their done flags, so the
-round-robin pick over the 32 warps reads only registered flags and one warp
-can retire every clock. A result for a warp head reaches the response port in
-three cycles. The retire pick frees the tag in the same cycle as it reads the
-result and lane rows, because a new owner of the tag writes them no earlier
-than its append. The three-deep output queue therefore holds up to three
-responses beyond the 128 tags.
+holds its head and second tag in flops with their done flags, and one warp can
+retire every clock. The round-robin pick over the 32 warps also takes a head
+whose result is written in the same cycle. The RAM still returns the old row
+then, so the written result is kept in a register and used in its place. A
+result for a warp head reaches the response port in two cycles. The retire
+pick frees the tag in the same cycle as it reads the result and lane rows,
+because a new owner of the tag writes them no earlier than its append. The
+three-deep output queue therefore holds up to three responses beyond the 128
+tags.
 
 Geometry-LOD gate
 =================

@@ -73,7 +73,8 @@ every response. A cycle watchdog fails a run that stops making progress.
      - Response time beyond the read latency for descriptor hits.
    * - ``throughput``, ``throughput_burst``
      - Sustained hit rate with interleaved warps and with back-to-back lanes
-       of one warp.
+       of one warp. Each run also prints the even cycles without an accept by
+       cause, the average tag occupancy and the mean tag life stage by stage.
 
 Unit testbenches
 ================

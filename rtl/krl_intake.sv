@@ -1,9 +1,9 @@
 // Hit intake, per-tag state and dispatch
 //
 // We accept at most one hit per even cycle, screen its FP32 fields, give it a
-// tag and send the descriptor lookup in the accept cycle. The attribute read
-// and the warp-list append follow a cycle later and the position phase starts
-// two cycles later. A tag dispatches once its position phase, record and
+// tag and send the descriptor lookup and the attribute read in the accept
+// cycle. The warp-list append follows a cycle later and the position phase
+// starts two cycles later. A tag dispatches once its position phase, record and
 // descriptor are all in, and dispatch reads the cone table row for the
 // attribute phase.
 module krl_intake
@@ -83,11 +83,9 @@ module krl_intake
   logic                      screen_ok;
   logic                      accept;
 
-  logic                      attr_req_valid_q;
   logic                      append_valid_q;
   logic                      pos_valid_q;
   logic        [   TagW-1:0] accept_tag_q;
-  logic        [  AddrW-1:0] attr_addr_q;
   logic        [  WarpW-1:0] warp_q;
   logic        [  LaneW-1:0] lane_q;
   krl_pos_in_t               pos_q;
@@ -153,30 +151,30 @@ module krl_intake
   assign hit_req_ready_o = rst_ni && !phase_i && tag_avail && lookup_ready_i;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
-  // Descriptor lookup in the accept cycle
+  // Descriptor lookup and attribute read in the accept cycle
   assign lookup_valid_o = accept && screen_ok;
   assign lookup_tag_o = new_tag;
   assign lookup_tex_id_o = hit_req_i.tex_id;
 
-  // Attribute read, append and position phase
+  assign attr_req_valid_o = accept && screen_ok;
+  assign attr_req_tag_o = new_tag;
+  assign attr_req_addr_o = {hit_req_i.rec_addr[AddrW-1:RecordAlignW], {RecordAlignW{1'b0}}};
+
+  // Append and position phase
   // The position operands wait for the next even cycle, two clocks after
   // accept, because the position phase only starts on even cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      attr_req_valid_q <= 1'b0;
-      append_valid_q   <= 1'b0;
-      pos_valid_q      <= 1'b0;
-      accept_tag_q     <= '0;
-      attr_addr_q      <= '0;
-      warp_q           <= '0;
-      lane_q           <= '0;
+      append_valid_q <= 1'b0;
+      pos_valid_q    <= 1'b0;
+      accept_tag_q   <= '0;
+      warp_q         <= '0;
+      lane_q         <= '0;
     end else begin
-      attr_req_valid_q <= accept && screen_ok;
-      append_valid_q   <= accept;
-      pos_valid_q      <= accept || (pos_valid_q && phase_i);
+      append_valid_q <= accept;
+      pos_valid_q    <= accept || (pos_valid_q && phase_i);
       if (accept) begin
         accept_tag_q <= new_tag;
-        attr_addr_q  <= {hit_req_i.rec_addr[AddrW-1:RecordAlignW], {RecordAlignW{1'b0}}};
         warp_q       <= hit_req_i.warp;
         lane_q       <= hit_req_i.lane;
       end
@@ -189,18 +187,14 @@ module krl_intake
     end
   end
 
-  assign attr_req_valid_o = attr_req_valid_q;
-  assign attr_req_tag_o   = accept_tag_q;
-  assign attr_req_addr_o  = attr_addr_q;
+  assign append_valid_o = append_valid_q;
+  assign append_tag_o   = accept_tag_q;
+  assign append_warp_o  = warp_q;
+  assign append_lane_o  = lane_q;
 
-  assign append_valid_o   = append_valid_q;
-  assign append_tag_o     = accept_tag_q;
-  assign append_warp_o    = warp_q;
-  assign append_lane_o    = lane_q;
-
-  assign pos_valid_o      = pos_valid_q && !phase_i;
-  assign pos_tag_o        = accept_tag_q;
-  assign pos_o            = pos_q;
+  assign pos_valid_o    = pos_valid_q && !phase_i;
+  assign pos_tag_o      = accept_tag_q;
+  assign pos_o          = pos_q;
 
   // Per-tag events
   always_comb begin

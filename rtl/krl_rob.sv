@@ -52,6 +52,8 @@ module krl_rob
   logic                      read_valid_q;
   logic        [  WarpW-1:0] read_warp_q;
   logic        [ResultW-1:0] result_rd;
+  logic                      bypass_q;
+  krl_result_t               res_hold_q;
   logic        [  LaneW-1:0] lane_rd;
   krl_result_t               result;
   hit_rsp_t                  rsp_in;
@@ -123,10 +125,28 @@ module krl_rob
   // The tag is freed by the pick itself. Its rows are read in the same cycle,
   // and a new owner writes them no earlier than its append, two cycles on.
   assign free_valid_o = pick_valid;
-  assign free_tag_o = pick_tag;
+  assign free_tag_o   = pick_tag;
+
+  // Result bypass
+  // A head can be picked in the cycle its result is written, when the RAM
+  // still returns the old row, so we keep the written result for the read
+  // stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= pick_valid && res_valid_i && res_tag_i == pick_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid_i) begin
+      res_hold_q <= res_i;
+    end
+  end
 
   // Response assembly
-  assign result = krl_result_t'(result_rd);
+  assign result = bypass_q ? res_hold_q : krl_result_t'(result_rd);
 
   always_comb begin
     rsp_in           = '0;

@@ -2,10 +2,11 @@
 //
 // Every warp keeps its two oldest tags (head and second) in flops with their
 // done flags, and the rest of its list hangs off a per-tag next pointer. Each
-// clock we pick, round-robin, one warp whose head is done and move its second
-// up to head. The warp's new second is looked up from the next pointers in the
-// following cycle, and a pick of the same warp in that cycle takes the
-// looked-up tag directly, so one warp can retire every clock.
+// clock we pick, round-robin, one warp whose head is done or gets its result
+// in this cycle, and move its second up to head. The warp's new second is
+// looked up from the next pointers in the following cycle, and a pick of the
+// same warp in that cycle takes the looked-up tag directly, so one warp can
+// retire every clock.
 module krl_warp_lists
   import krl_pkg::*;
 #(
@@ -125,7 +126,7 @@ module krl_warp_lists
       end
       after_head[w] = sec_valid[w] ? sec[w] : append_tag_i;
       after_busy[w] = sec_valid[w] || append_hit[w];
-      eligible[w]   = busy_q[w] && head_done_q[w] && pick_enable_i;
+      eligible[w]   = busy_q[w] && (head_done_q[w] || res_hit_head[w]) && pick_enable_i;
     end
   end
 
@@ -308,7 +309,8 @@ module krl_warp_lists
     res_valid_i |-> listed_q[res_tag_i] && !done_q[res_tag_i]);
   pick_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_found |-> listed_q[pick_tag_o] && done_q[pick_tag_o]);
+    pick_found |-> listed_q[pick_tag_o] &&
+      (done_q[pick_tag_o] || (res_valid_i && res_tag_i == pick_tag_o)));
   grant_onehot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
 
