@@ -28,12 +28,13 @@ module krl_tag_alloc #(
   logic               next_valid_q;
   logic [   TagW-1:0] next_tag_q;
   logic [    IdW-1:0] id_ptr_q;
+  logic [   TagW-1:0] pick_ptr;
   logic               pick_found;
   logic [   TagW-1:0] pick_index;
   logic [   TagW-1:0] pick_tag;
 
-  if (NumTags != 2 ** TagW || NumIds != 2 ** IdW || NumIds >= NumTags) begin : gen_cfg_error
-    $error("krl_tag_alloc: NumTags and NumIds must be powers of two, with fewer IDs than tags");
+  if (NumTags != 2 ** TagW || NumIds != 2 ** IdW || NumIds > NumTags) begin : gen_cfg_error
+    $error("krl_tag_alloc: NumTags and NumIds must be powers of two, with no more IDs than tags");
   end
 
   // Bitmap update
@@ -60,24 +61,31 @@ module krl_tag_alloc #(
   // first tag takes the next ID that has a free tag. Consecutive reads then use
   // different IDs, and a slow read holds back few others in the memory's
   // in-order return.
-  always_comb begin
-    for (int unsigned id = 0; id < NumIds; id++) begin
-      for (int unsigned seq = 0; seq < TagsPerId; seq++) begin
-        free_by_id[id*TagsPerId+seq] = free_q[seq*NumIds+id];
+  if (TagsPerId == 1) begin : gen_tag_per_id
+    assign free_by_id = free_q;
+    assign pick_ptr   = id_ptr_q;
+    assign pick_tag   = pick_index;
+  end else begin : gen_tags_per_id
+    always_comb begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        for (int unsigned seq = 0; seq < TagsPerId; seq++) begin
+          free_by_id[id*TagsPerId+seq] = free_q[seq*NumIds+id];
+        end
       end
     end
+
+    assign pick_ptr = {id_ptr_q, SeqW'(0)};
+    assign pick_tag = {pick_index[SeqW-1:0], pick_index[TagW-1:SeqW]};
   end
 
   krl_rr_pick #(
       .Width(NumTags)
   ) u_pick (
       .req_i  (free_by_id),
-      .ptr_i  ({id_ptr_q, SeqW'(0)}),
+      .ptr_i  (pick_ptr),
       .found_o(pick_found),
       .index_o(pick_index)
   );
-
-  assign pick_tag = {pick_index[SeqW-1:0], pick_index[TagW-1:SeqW]};
 
   // The held pick stays free in the bitmap until it is allocated. A pick is
   // made only while none is held, from a bitmap that already lacks the last
