@@ -3,7 +3,7 @@
 BUILD   ?= build
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test unit tb mutants synth clean
+.PHONY: ci lint elab test unit tb mutants synth pnr gls clean
 
 ci: lint elab test mutants
 
@@ -27,6 +27,12 @@ mutants:
 
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+pnr:
+	syn/pnr.sh $(BUILD)/pnr
+
+gls:
+	syn/gls.sh $(BUILD)/gls $(BUILD)/synth/flow/results/asap7/krl_top/base/1_2_yosys.v
 
 clean:
 	rm -rf $(BUILD)

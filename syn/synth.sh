@@ -10,11 +10,12 @@ cores=${NUM_CORES:-4}
 report=$out/synth_report.txt
 rm -f "$report" "$out"/*.part "$out"/units_stat.json
 units_pid=
+leaf_pid=
 
 fail() {
-  if [ -n "$units_pid" ]; then
-    kill "$units_pid" 2>/dev/null || true
-  fi
+  for pid in $units_pid $leaf_pid; do
+    kill "$pid" 2>/dev/null || true
+  done
   echo "synth: FAILED, $*"
   exit 1
 }
@@ -84,6 +85,17 @@ echo "synth: cells per unit, log in $out/units.log"
 yosys -c "$out/units.tcl" >"$out/units.log" 2>&1 &
 units_pid=$!
 
+# Cells per leaf module
+# The arithmetic units are mapped once more, one module per distinct parameter
+# set, each unit's own logic apart from its submodules.
+echo "synth: cells per leaf module, log in $out/leaf/leaf_cells.log"
+rm -rf "$out/leaf"
+mkdir -p "$out/leaf"
+LIB_FILES="$lib_files" DONT_USE_CELLS="$dont_use" python3 "$root/syn/leaf_cells.py" \
+  "$results/1_1_yosys_canonicalize.rtlil" "$objects/abc.constr" "$out/leaf" \
+  >"$out/leaf/leaf_cells.txt" 2>&1 &
+leaf_pid=$!
+
 # Stock synthesis
 echo "synth: flow synthesis, log in $out/flow.log"
 if ! "${flow[@]}" synth >>"$out/flow.log" 2>&1; then
@@ -100,6 +112,13 @@ if ! wait "$units_pid"; then
   fail "the per-unit mapping did not finish (see $out/units.log)"
 fi
 units_pid=
+if ! wait "$leaf_pid"; then
+  leaf_pid=
+  tail -n 5 "$out/leaf/leaf_cells.txt"
+  fail "the per-leaf mapping did not finish (see $out/leaf/leaf_cells.log)"
+fi
+leaf_pid=
+cp "$out/leaf/leaf_cells.txt" "$out/leaf.part"
 
 python3 - "$out/units_stat.json" "$reports/synth_stat.txt" >"$out/cells.part" <<'EOF'
 import json
@@ -223,7 +242,7 @@ if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
   tail -n 20 "$out/sta.log"
   fail "static timing did not finish (see $out/sta.log)"
 fi
-for part in cells setup hold; do
+for part in cells leaf setup hold; do
   [ -s "$out/$part.part" ] || fail "report section $part is missing"
 done
 
@@ -240,6 +259,9 @@ hold_result=$(awk -v slack="$hold_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pas
   echo
   echo "== Cells"
   cat "$out/cells.part"
+  echo
+  echo "== Cells per leaf module"
+  cat "$out/leaf.part"
   echo
   echo "== Setup, slow corner"
   cat "$out/setup.part"
