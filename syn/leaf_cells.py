@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from collections import OrderedDict
 
 UNITS = ("u_geom_pos", "u_geom_attr", "u_sfu", "gen_gate.u_lod_gate")
@@ -92,20 +93,19 @@ def main():
                 blackboxes = [b for b in blackboxes if not b.startswith("krl_fp_lzc$")]
             runs.append((members[0], instance_path(unit), base, blackboxes, len(members)))
 
-    # Mapping script
+    # Mapping, one Yosys run per row
     lib_args = " ".join(f"-liberty {lib}" for lib in lib_files)
     dont_use_args = " ".join(f"-dont_use {cell}" for cell in dont_use)
+
     def pattern(name):
         # Selections read brackets as a character class, so each one is
         # matched by a single-character wildcard.
         return "{" + name.replace("[", "?").replace("]", "?") + "}"
 
-    lines = ["yosys -import", f"read_rtlil {rtlil}", "design -save elaborated"]
-    for index, (module, _, _, blackboxes, _) in enumerate(runs):
-        lines.append("design -load elaborated")
-        lines.append(f"hierarchy -top {{{module}}}")
-        for blackbox in blackboxes:
-            lines.append(f"blackbox {pattern(blackbox)}")
+    def write_script(index):
+        module, _, _, blackboxes, _ = runs[index]
+        lines = ["yosys -import", f"read_rtlil {rtlil}", f"hierarchy -top {{{module}}}"]
+        lines += [f"blackbox {pattern(blackbox)}" for blackbox in blackboxes]
         lines += [
             f"synth -top {{{module}}} -flatten -noabc "
             f"-extra-map {flow_home}/platforms/common/lcu_kogge_stone.v",
@@ -115,15 +115,41 @@ def main():
             f"abc -script {flow_home}/scripts/abc_speed.script {lib_args} {dont_use_args} "
             f"-constr {constr} -D 2500",
             "opt_clean -purge",
-            f"tee -q -o {out}/leaf_{index}.json stat -json {lib_args}",
+            f"tee -q -o {out}/leaf_{index}.json.tmp stat -json {lib_args}",
         ]
-    script = os.path.join(out, "leaf_cells.tcl")
-    with open(script, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    log = os.path.join(out, "leaf_cells.log")
-    with open(log, "w") as handle:
-        if subprocess.run(["yosys", "-c", script], stdout=handle, stderr=subprocess.STDOUT).returncode:
-            sys.exit(f"leaf_cells: yosys failed, see {log}")
+        script = os.path.join(out, f"leaf_{index}.tcl")
+        with open(script, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return script
+
+    def measured(index):
+        # A row measured from this same elaborated design is kept.
+        stat = os.path.join(out, f"leaf_{index}.json")
+        return os.path.isfile(stat) and os.path.getmtime(stat) > os.path.getmtime(rtlil)
+
+    jobs = max(1, int(os.environ.get("LEAF_JOBS", "2")))
+    queue = list(reversed(range(len(runs))))
+    running = {}
+    failed = []
+    while queue or running:
+        while queue and len(running) < jobs:
+            index = queue.pop(0)
+            if measured(index):
+                continue
+            log = open(os.path.join(out, f"leaf_{index}.log"), "w")
+            running[index] = subprocess.Popen(["yosys", "-c", write_script(index)],
+                                              stdout=log, stderr=subprocess.STDOUT)
+        time.sleep(2)
+        for index, process in list(running.items()):
+            if process.poll() is None:
+                continue
+            if process.returncode:
+                failed.append(index)
+            else:
+                os.replace(os.path.join(out, f"leaf_{index}.json.tmp"), os.path.join(out, f"leaf_{index}.json"))
+            del running[index]
+    if failed:
+        sys.exit(f"leaf_cells: yosys failed, see {out}/leaf_{failed[0]}.log")
 
     # Table
     print(f"{'Unit':<22} {'Module':<16} {'First instance':<34} {'Inst':>4} {'Cells':>7} {'Flops':>6} {'Area um2':>9}")

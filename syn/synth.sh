@@ -9,13 +9,12 @@ export TMPDIR=/tmp
 cores=${NUM_CORES:-4}
 report=$out/synth_report.txt
 rm -f "$report" "$out"/*.part "$out"/units_stat.json
-units_pid=
 leaf_pid=
 
 fail() {
-  for pid in $units_pid $leaf_pid; do
-    kill "$pid" 2>/dev/null || true
-  done
+  if [ -n "$leaf_pid" ]; then
+    kill "$leaf_pid" 2>/dev/null || true
+  fi
   echo "synth: FAILED, $*"
   exit 1
 }
@@ -32,6 +31,7 @@ flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
 results=$out/flow/results/asap7/krl_top/base
 reports=$out/flow/reports/asap7/krl_top/base
 objects=$out/flow/objects/asap7/krl_top/base
+logs=$out/flow/logs/asap7/krl_top/base
 netlist=$results/1_2_yosys.v
 
 flow_var() {
@@ -47,49 +47,16 @@ if [ -z "$wc_libs" ] || [ -z "$bc_libs" ] || [ -z "$lib_files" ]; then
 fi
 
 # Elaboration
-start=$(date +%s)
 echo "synth: elaboration, log in $out/flow.log"
 if ! "${flow[@]}" "$results/1_1_yosys_canonicalize.rtlil" >"$out/flow.log" 2>&1; then
   tail -n 20 "$out/flow.log"
   fail "the flow could not read the design"
 fi
 
-# Cells per unit
-# The flow flattens the design, so the units are mapped a second time with
-# their boundaries kept, from the same elaborated design and abc script. This
-# runs beside the flow's own mapping. Nothing is optimized across a unit
-# boundary here, so the sum is a little above the flat count.
-cat >"$out/units.tcl" <<EOF
-yosys -import
-set lib_args {}
-foreach lib {$lib_files} { lappend lib_args -liberty \$lib }
-set dont_use_args {}
-foreach cell {$dont_use} { lappend dont_use_args -dont_use \$cell }
-
-read_rtlil $results/1_1_yosys_canonicalize.rtlil
-hierarchy -check -top krl_top
-foreach module [tee -q -s result.string select -list-mod *] {
-  if {[regexp {^[^\$]+\\\$krl_top\.[^.]+\$} \$module]} {
-    setattr -mod -set keep_hierarchy 1 \$module
-  }
-}
-synth -top krl_top -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
-dfflibmap {*}\$lib_args {*}\$dont_use_args
-opt
-setundef -zero
-abc -script $FLOW_HOME/scripts/abc_speed.script {*}\$lib_args {*}\$dont_use_args -constr $objects/abc.constr -D 2500
-opt_clean -purge
-tee -q -o $out/units_stat.json stat -json {*}\$lib_args
-EOF
-echo "synth: cells per unit, log in $out/units.log"
-yosys -c "$out/units.tcl" >"$out/units.log" 2>&1 &
-units_pid=$!
-
 # Cells per leaf module
 # The arithmetic units are mapped once more, one module per distinct parameter
 # set, each unit's own logic apart from its submodules.
-echo "synth: cells per leaf module, log in $out/leaf/leaf_cells.log"
-rm -rf "$out/leaf"
+echo "synth: cells per leaf module, logs in $out/leaf"
 mkdir -p "$out/leaf"
 LIB_FILES="$lib_files" DONT_USE_CELLS="$dont_use" python3 "$root/syn/leaf_cells.py" \
   "$results/1_1_yosys_canonicalize.rtlil" "$objects/abc.constr" "$out/leaf" \
@@ -102,59 +69,28 @@ if ! "${flow[@]}" synth >>"$out/flow.log" 2>&1; then
   tail -n 20 "$out/flow.log"
   fail "the flow's synthesis step did not finish"
 fi
-flow_minutes=$((($(date +%s) - start + 59) / 60))
-for file in "$netlist" "$reports/synth_stat.txt"; do
+for file in "$netlist" "$reports/synth_stat.txt" "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log"; do
   [ -s "$file" ] || fail "$file is missing"
 done
 
-if ! wait "$units_pid"; then
-  units_pid=
-  fail "the per-unit mapping did not finish (see $out/units.log)"
-fi
-units_pid=
-if ! wait "$leaf_pid"; then
-  leaf_pid=
-  tail -n 5 "$out/leaf/leaf_cells.txt"
-  fail "the per-leaf mapping did not finish (see $out/leaf/leaf_cells.log)"
-fi
-leaf_pid=
-cp "$out/leaf/leaf_cells.txt" "$out/leaf.part"
-
-python3 - "$out/units_stat.json" "$reports/synth_stat.txt" >"$out/cells.part" <<'EOF'
-import json
-import re
-import sys
-
-flat = open(sys.argv[2]).read()
-cells = re.search(r"^\s*(\d+)(?:\s+\S+)?\s+cells$", flat, re.M)
-area = re.search(r"Chip area for (?:top )?module '\\?krl_top': ([\d.]+)", flat)
-if not cells or not area:
-    sys.exit("no cell count or area in the flow's synth_stat.txt")
-print(f"Flat netlist from the flow: {cells.group(1)} cells, {float(area.group(1)):.0f} um2 of cell area.")
-print()
-
-# Yosys prints its Liberty messages into the same file ahead of the JSON.
-text = open(sys.argv[1]).read()
-modules = json.loads(text[text.find("{\n"):])["modules"]
-rows = []
-top = None
-for name, module in modules.items():
-    name = name.lstrip("\\")
-    if name == "krl_top":
-        top = module
-    elif "$krl_top." in name:
-        module_name, instance = name.split("$krl_top.")
-        rows.append((instance, module_name, module["num_cells"], module["area"]))
-if top is None or not rows:
-    sys.exit("no unit modules in the per-unit statistics")
-own = top["num_cells"]
-print(f"{'Instance':<16} {'Module':<18} {'Cells':>8} {'Area um2':>10}")
-for instance, module_name, count, unit_area in sorted(rows, key=lambda row: -row[2]):
-    print(f"{instance:<16} {module_name:<18} {count:>8} {unit_area:>10.0f}")
-print(f"{'(top level)':<16} {'krl_top':<18} {own:>8}")
-print(f"{'sum':<16} {'':<18} {own + sum(row[2] for row in rows):>8}")
-EOF
-[ -s "$out/cells.part" ] || fail "the cell count section is empty"
+# Run time and peak memory as the flow logged them, so that a rerun on an
+# up-to-date netlist still reports the run that made it
+read -r flow_minutes flow_peak_mb < <(awk '
+  /^Elapsed time:/ {
+    time = $3
+    sub(/\[.*/, "", time)
+    count = split(time, part, ":")
+    seconds = 0
+    for (i = 1; i <= count; i++) seconds = seconds * 60 + part[i]
+    total += seconds
+    memory = $NF
+    gsub(/[^0-9]/, "", memory)
+    if (memory + 0 > peak) peak = memory + 0
+    found++
+  }
+  END { if (found == 2) printf "%d %d\n", (total + 59) / 60, peak / 1024 }
+' "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log")
+[ -n "${flow_peak_mb:-}" ] || fail "no run time in the flow's synthesis logs"
 
 # Static timing
 # Slow corner for setup, fast corner for hold, ideal clock and no wire load.
@@ -173,7 +109,7 @@ check_setup -verbose
 
 proc unit_of {start end} {
   foreach name [list \$end \$start] {
-    if {[regexp {^(u_[^./]+)\.} \$name -> unit]} {
+    if {[regexp {^((?:gen_[^./]+[./])?u_[^./]+)[./]} \$name -> unit]} {
       return \$unit
     }
   }
@@ -242,6 +178,84 @@ if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
   tail -n 20 "$out/sta.log"
   fail "static timing did not finish (see $out/sta.log)"
 fi
+
+# Cells per unit
+# The flow flattens the design, so the units are mapped a second time with
+# their boundaries kept, from the same elaborated design and abc script.
+# Nothing is optimized across a unit boundary here, so the sum is a little
+# above the flat count. It runs after the flow's own mapping, so that only one
+# full-size mapping is in memory at a time.
+cat >"$out/units.tcl" <<EOF
+yosys -import
+set lib_args {}
+foreach lib {$lib_files} { lappend lib_args -liberty \$lib }
+set dont_use_args {}
+foreach cell {$dont_use} { lappend dont_use_args -dont_use \$cell }
+
+read_rtlil $results/1_1_yosys_canonicalize.rtlil
+hierarchy -check -top krl_top
+foreach module [tee -q -s result.string select -list-mod *] {
+  if {[regexp {^[^\$]+\\\$krl_top\.(gen_[^.]+\.)?[^.]+\$} \$module]} {
+    setattr -mod -set keep_hierarchy 1 \$module
+  }
+}
+synth -top krl_top -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
+dfflibmap {*}\$lib_args {*}\$dont_use_args
+opt
+setundef -zero
+abc -script $FLOW_HOME/scripts/abc_speed.script {*}\$lib_args {*}\$dont_use_args -constr $objects/abc.constr -D 2500
+opt_clean -purge
+tee -q -o $out/units_stat.json stat -json {*}\$lib_args
+EOF
+echo "synth: cells per unit, log in $out/units.log"
+if ! yosys -c "$out/units.tcl" >"$out/units.log" 2>&1; then
+  fail "the per-unit mapping did not finish (see $out/units.log)"
+fi
+
+python3 - "$out/units_stat.json" "$reports/synth_stat.txt" >"$out/cells.part" <<'EOF'
+import json
+import re
+import sys
+
+flat = open(sys.argv[2]).read()
+cells = re.search(r"^\s*(\d+)(?:\s+\S+)?\s+cells$", flat, re.M)
+area = re.search(r"Chip area for (?:top )?module '\\?krl_top': ([\d.]+)", flat)
+if not cells or not area:
+    sys.exit("no cell count or area in the flow's synth_stat.txt")
+print(f"Flat netlist from the flow: {cells.group(1)} cells, {float(area.group(1)):.0f} um2 of cell area.")
+print()
+
+# Yosys prints its Liberty messages into the same file ahead of the JSON.
+text = open(sys.argv[1]).read()
+modules = json.loads(text[text.find("{\n"):])["modules"]
+rows = []
+top = None
+for name, module in modules.items():
+    name = name.lstrip("\\")
+    if name == "krl_top":
+        top = module
+    elif "$krl_top." in name:
+        module_name, instance = name.split("$krl_top.")
+        rows.append((instance, module_name, module["num_cells"], module["area"]))
+if top is None or not rows:
+    sys.exit("no unit modules in the per-unit statistics")
+own = top["num_cells"]
+print(f"{'Instance':<16} {'Module':<18} {'Cells':>8} {'Area um2':>10}")
+for instance, module_name, count, unit_area in sorted(rows, key=lambda row: -row[2]):
+    print(f"{instance:<16} {module_name:<18} {count:>8} {unit_area:>10.0f}")
+print(f"{'(top level)':<16} {'krl_top':<18} {own:>8}")
+print(f"{'sum':<16} {'':<18} {own + sum(row[2] for row in rows):>8}")
+EOF
+[ -s "$out/cells.part" ] || fail "the cell count section is empty"
+
+if ! wait "$leaf_pid"; then
+  leaf_pid=
+  tail -n 5 "$out/leaf/leaf_cells.txt"
+  fail "the per-leaf mapping did not finish (see $out/leaf)"
+fi
+leaf_pid=
+cp "$out/leaf/leaf_cells.txt" "$out/leaf.part"
+
 for part in cells leaf setup hold; do
   [ -s "$out/$part.part" ] || fail "report section $part is missing"
 done
@@ -254,7 +268,7 @@ setup_result=$(awk -v slack="$setup_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "p
 hold_result=$(awk -v slack="$hold_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pass") }')
 {
   echo "krl_top synthesis, ASAP7, clk_i at 2500 ps"
-  echo "Flow synthesis took about $flow_minutes minutes. Timing is before placement,"
+  echo "Flow synthesis took about $flow_minutes minutes with a peak of $flow_peak_mb MB. Timing is before placement,"
   echo "with an ideal clock, no wire load and no path from rst_ni."
   echo
   echo "== Cells"
