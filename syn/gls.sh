@@ -51,7 +51,9 @@ seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
 config_define=()
 [ -n "${KRL_CFG:-}" ] && config_define=("-DKRL_CFG=$KRL_CFG")
 echo "gls: $test in Verilator, log in $out/$test.log"
-if ! verilator --binary --timing --assert -j "$jobs" \
+# The netlist's model is mostly straight-line code that -Os takes far longer
+# to compile than to run, so it is built with -O1.
+if ! verilator --binary --timing --assert -j "$jobs" -MAKEFLAGS OPT_FAST=-O1 \
     --top-module krl_tb -Mdir "$out/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \

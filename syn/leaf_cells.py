@@ -162,7 +162,7 @@ def main():
         flops = sum(n for cell, n in top["num_cells_by_type"].items() if cell.startswith(("DFF", "ASYNC_DFF", "SDF")))
         cells = top["num_cells"] - sum(n for cell, n in top["num_cells_by_type"].items() if "$krl_top." in cell)
         where = instance_path(module)[len(unit) + 1:] or "(unit)"
-        print(f"{unit:<22} {base:<16} {where:<34} {count:>4} {cells:>7} {flops:>6} {top['area']:>9.0f}")
+        print(f"{unit:<22} {base:<16} {where:<34} {count:>4} {cells:>7} {flops:>6} {top.get('area', 0.0):>9.0f}")
 
 
 if __name__ == "__main__":
