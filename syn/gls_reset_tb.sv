@@ -100,11 +100,13 @@ module krl_gls_reset_tb;
   };
 
   int unsigned unknown = 0;
+  int edges;
 
   // Sampled at each falling edge from the second cycle of reset on. The first
-  // column counts rising edges since rst_ni rose.
+  // column counts rising edges since rst_ni rose, and is negative in reset.
   initial begin
-    $display("edges rst_ni hit_req_ready hit_rsp_valid query_ready query_rsp_valid attr_arvalid attr_rready desc_arvalid desc_rready pready pslverr");
+    $display(
+        "edges rst_ni hit_req_ready hit_rsp_valid query_ready query_rsp_valid attr_arvalid attr_rready desc_arvalid desc_rready pready pslverr");
     repeat (UnknownCycles) @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
@@ -113,7 +115,8 @@ module krl_gls_reset_tb;
         rst_n = 1'b1;
       end
       @(negedge clk);
-      $display("%5d %6b %13b %13b %11b %15b %12b %11b %12b %11b %6b %7b", cycle - ResetCycles + 1, rst_n,
+      edges = cycle < int'(ResetCycles) ? cycle - int'(ResetCycles) : cycle - int'(ResetCycles) + 1;
+      $display("%5d %6b %13b %13b %11b %15b %12b %11b %12b %11b %6b %7b", edges, rst_n,
                controls[9], controls[8], controls[7], controls[6], controls[5], controls[4],
                controls[3], controls[2], controls[1], controls[0]);
       if ($isunknown(controls)) begin
