@@ -395,7 +395,8 @@ package krl_pkg;
   // Stored rows
   // A cone table or reorder-buffer row holds only the field groups of the build's features. The
   // unpacked entry and result types keep every field, and the groups a build leaves out are
-  // zero there, so synthesis removes them.
+  // zero there, so synthesis removes them. The one exception is the minor level, which equals
+  // the level in a build without the anisotropic footprint.
   localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
   localparam int unsigned ConeCurvW = $bits(krl_cone_curv_t);
   localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
@@ -515,7 +516,7 @@ package krl_pkg;
 
     result.status    = base.status;
     result.lod       = base.lod;
-    result.lod_minor = aniso.lod_minor;
+    result.lod_minor = cfg.en_aniso ? aniso.lod_minor : base.lod;
     result.axis_u    = aniso.axis_u;
     result.axis_v    = aniso.axis_v;
     result.w_out     = base.w_out;
