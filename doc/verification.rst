@@ -74,6 +74,12 @@ every response. A cycle watchdog fails a run that stops making progress.
    * - ``throughput``, ``throughput_burst``
      - Sustained hit rate with interleaved warps and with back-to-back lanes
        of one warp.
+   * - ``cover``
+     - Directed stimulus for cover points the other tests miss: infinities of
+       both signs and zeros on every hit field, every FP32 class on every
+       query field, octahedral codes of -32768, extents whose product rounds
+       up a binade, descriptor base writes while lookups allocate, more
+       missing textures than entries, and attribute reads on all 128 tags.
 
 Unit testbenches
 ================

@@ -32,6 +32,7 @@ if ! verilator --binary --timing --assert -j 0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -I"$root/rtl" -I"$root/dv/tb" \
     "${rtl_files[@]}" \
+    -f "$root/dv/cover/krl_cover.f" \
     "$root/dv/tb/krl_tb_pkg.sv" \
     "$root/dv/tb/krl_axi_mem.sv" \
     "$root/dv/tb/krl_axi_check.sv" \

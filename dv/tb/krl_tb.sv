@@ -232,6 +232,7 @@ module krl_tb
   `include "krl_tb_tests.svh"
   `include "krl_query_agent.svh"
   `include "krl_tb_tests_query.svh"
+  `include "krl_tb_tests_cover.svh"
 
   // Assert reset with an edge, so that flops with an asynchronous reset see it.
   initial #0.2 rst_n = 1'b0;

@@ -723,6 +723,7 @@ task automatic run_test(string name);
     "cone_mirror": test_cone_mirror();
     "cone_flat": test_cone_flat();
     "aniso_random": test_aniso_random();
+    "cover": test_cover();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

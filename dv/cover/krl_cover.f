@@ -1,0 +1,10 @@
+dv/cover/krl_cover.vlt
+dv/cover/krl_intake_cover.sv
+dv/cover/krl_attr_fetch_cover.sv
+dv/cover/krl_desc_cache_cover.sv
+dv/cover/krl_rob_cover.sv
+dv/cover/krl_warp_lists_cover.sv
+dv/cover/krl_cone_update_cover.sv
+dv/cover/krl_lod_gate_cover.sv
+dv/cover/krl_top_cover.sv
+dv/cover/krl_cover_binds.sv
