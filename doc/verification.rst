@@ -119,6 +119,407 @@ Unit testbenches
    * - ``ref_model``
      - The reference model itself, on hand-computed cases.
 
+Coverage
+========
+
+We measure line and branch coverage of the RTL with Verilator
+(``--coverage-line``) and count the cover points with ``--coverage-user``. A
+line counts as covered when any coverage point on it ran, and the branches
+are the arms of ``if``, ``else``, ``case`` and ``?:``. Every file of
+``rtl/krl.f`` belongs to one unit of the table below, and the target is 90%
+of the lines and 90% of the branches of every unit, over the unit and
+top-level tests of the default and the minimal build. The two builds
+elaborate both sides of every feature switch, because the default build has
+every feature and the minimal build none. Code that no build elaborates has
+no coverage points, so it is not counted at all.
+
+The cover points are SVA ``cover property`` statements in bind modules under
+``dv/cover/``, one module per unit. ``dv/cover/krl_cover_binds.sv`` binds them
+into the RTL, so the RTL carries none of them, and every top-level build
+reads them through ``dv/cover/krl_cover.f``. That list also holds
+``dv/cover/krl_cover.vlt``, which turns coverage off in the testbench files.
+The testbench's one large initial block otherwise dominates the compile
+time of an instrumented build. Every cover point must be hit at least once.
+
+Exclusions
+----------
+
+``dv/coverage_exclusions.tsv`` lists the lines that no shipped build can
+reach, each with its reason. Where possible a line is named by a pattern on
+its source text, so the entry follows later edits. There are three kinds:
+
+* constant functions that size pipelines and carry-save trees at elaboration
+  (``slot_for``, ``max_of``, ``rows_after`` and ``csa_levels``), which never
+  run in simulation,
+* the padding arm of ``krl_lowest_set``, which only a width that is not a
+  power of two can take,
+* the implicit ``else`` of an assertion-only counter in ``krl_warp_lists``,
+  which needs an eligible warp while no warp is picked.
+
+Results
+-------
+
+The figures below were measured on instrumented builds of the top-level
+testbench (``dv/run_tests.sh`` with ``--coverage-line --coverage-user`` added)
+over every test of ``dv/tests.list`` in the default and the minimal build.
+``make coverage`` had not landed when they were taken, and the unit
+testbenches were not instrumented, so they count the top-level tests only.
+"Before" is the test list without the ``cover`` test and without exclusions,
+and "after" has both.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Lines, before
+     - Branches, before
+     - Lines, after
+     - Branches, after
+   * - Intake and cone table
+     - 100.0% (41 of 41)
+     - 100.0% (36 of 36)
+     - 100.0% (41 of 41)
+     - 100.0% (36 of 36)
+   * - Attribute fetch
+     - 100.0% (27 of 27)
+     - 100.0% (33 of 33)
+     - 100.0% (27 of 27)
+     - 100.0% (33 of 33)
+   * - Descriptor cache
+     - 100.0% (53 of 53)
+     - 100.0% (55 of 55)
+     - 100.0% (53 of 53)
+     - 100.0% (55 of 55)
+   * - Triangle geometry
+     - 96.7% (178 of 184)
+     - 94.5% (154 of 163)
+     - 100.0% (178 of 178)
+     - 96.3% (155 of 161)
+   * - Special-function unit
+     - 100.0% (292 of 292)
+     - 100.0% (292 of 292)
+     - 100.0% (292 of 292)
+     - 100.0% (292 of 292)
+   * - Geometry-LOD gate
+     - 100.0% (33 of 33)
+     - 100.0% (27 of 27)
+     - 100.0% (33 of 33)
+     - 100.0% (27 of 27)
+   * - Cone update and response
+     - 100.0% (107 of 107)
+     - 99.2% (119 of 120)
+     - 100.0% (106 of 106)
+     - 100.0% (118 of 118)
+   * - Register block
+     - 100.0% (79 of 79)
+     - 100.0% (78 of 78)
+     - 100.0% (79 of 79)
+     - 100.0% (78 of 78)
+   * - Shared primitives
+     - 95.8% (92 of 96)
+     - 98.7% (75 of 76)
+     - 100.0% (91 of 91)
+     - 100.0% (74 of 74)
+   * - Top
+     - 100.0% (3 of 3)
+     - 100.0% (2 of 2)
+     - 100.0% (3 of 3)
+     - 100.0% (2 of 2)
+
+The six branches left open are in the triangle geometry: the zero input of
+``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``, the
+underflow arm of ``rescale`` in ``krl_geom_pos``, both clamps of ``to_axis``
+in ``krl_major_axis``, and the -32768 arm of ``magnitude`` in
+``krl_oct_decode``. The ``cover`` test drives -32768 into both octahedral
+components and the scoreboard checks the result, yet Verilator reports the
+arm as never taken. It also reports each ``?:`` arm of the same function as
+taken once in over 27,000 calls, so we read its counts inside that function
+as unreliable and leave the line in the figures.
+
+Each count below is the sum over both builds. The tests named are those with
+the most hits.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 34 36 12 18
+
+   * - Cover point
+     - Event
+     - Count
+     - Tests with most hits
+   * - ``merge_onto_fill_c``
+     - A lookup merges onto a pending fill
+     - 5,472
+     - ``reset``, ``registers``
+   * - ``invalidate_tex_merged_c``
+     - Invalidate of one texture while merged waiters are pending
+     - 4
+     - ``registers``
+   * - ``invalidate_all_merged_c``
+     - Invalidate of every entry while merged waiters are pending
+     - 4
+     - ``registers``
+   * - ``fill_error_merged_c``
+     - Fill error on an entry with merged waiters
+     - 182
+     - ``errors``, ``registers``
+   * - ``base_write_at_alloc_c``
+     - Descriptor base write in the allocation cycle
+     - 4
+     - ``cover``
+   * - ``every_entry_busy_with_miss_c``
+     - Every entry pinned or pending with a miss waiting
+     - 8,603
+     - ``axi_stress``, ``cover``
+   * - ``fill_queue_full_c``
+     - Fill queue full
+     - 1,130
+     - ``cover``, ``axi_stress``
+   * - ``all_reads_outstanding_c``
+     - 128 reads outstanding
+     - 149
+     - ``cover``
+   * - ``all_ids_outstanding_c``
+     - All 16 IDs outstanding at once
+     - 668,519
+     - ``accuracy``, ``aniso_random``
+   * - ``beats_interleaved_c``
+     - A beat of another ID between the two beats of a burst
+     - 618,621
+     - ``accuracy``, ``aniso_random``
+   * - ``slverr_beat0_c``
+     - SLVERR on beat 0
+     - 498
+     - ``registers``, ``errors``
+   * - ``slverr_beat1_c``
+     - SLVERR on beat 1
+     - 453
+     - ``registers``, ``errors``
+   * - ``decerr_beat0_c``
+     - DECERR on beat 0
+     - 487
+     - ``registers``, ``errors``
+   * - ``decerr_beat1_c``
+     - DECERR on beat 1
+     - 486
+     - ``registers``, ``errors``
+   * - ``all_tags_in_use_c``
+     - All 128 tags in use
+     - 95,184
+     - ``backpressure``, ``random``
+   * - ``warp_all_lanes_c``
+     - A warp with 32 tags in flight
+     - 31,215
+     - ``throughput_burst``, ``warp_burst``
+   * - ``append_at_only_retire_c``
+     - Append and retire of a warp's only tag in one cycle
+     - 48
+     - ``accuracy``, ``registers``
+   * - ``stalled_queue_full_c``
+     - Response port stalled with the output queue full
+     - 103,099
+     - ``backpressure``, ``random``
+   * - ``status_ok_c``
+     - Status OK returned
+     - 325,994
+     - ``accuracy``, ``aniso_random``
+   * - ``status_world_degen_c``
+     - Status WORLD_DEGEN returned
+     - 62
+     - ``aniso_random``, ``errors``
+   * - ``status_uv_degen_c``
+     - Status UV_DEGEN returned
+     - 48
+     - ``aniso_random``, ``errors``
+   * - ``status_nan_c``
+     - Status ERR_NAN returned
+     - 168
+     - ``errors``, ``desc_races``
+   * - ``status_inf_c``
+     - Status ERR_INF returned
+     - 124
+     - ``errors``, ``cover``
+   * - ``status_zero_dir_c``
+     - Status ERR_ZERO_DIR returned
+     - 12
+     - ``errors``
+   * - ``status_fetch_c``
+     - Status ERR_FETCH returned
+     - 1,443
+     - ``registers``, ``errors``
+   * - ``status_desc_c``
+     - Status ERR_DESC returned
+     - 1,004
+     - ``errors``, ``registers``
+   * - ``status_record_c``
+     - Status ERR_RECORD returned
+     - 16
+     - ``errors``
+   * - ``lod_lower_clamp_c``
+     - λ at the lower clamp
+     - 1,766
+     - ``registers``
+   * - ``lod_upper_clamp_c``
+     - λ at the upper clamp
+     - 3,280
+     - ``registers``
+   * - ``nd_clamp_c``
+     - A hit at the n·d clamp
+     - 2,009
+     - ``registers``, ``accuracy``
+   * - ``past_focus_c``
+     - A cone past its focus
+     - 54,296
+     - ``accuracy``, ``aniso_random``
+   * - ``world_area_zero_c``
+     - Zero area in world space
+     - 62
+     - ``aniso_random``, ``errors``
+   * - ``uv_area_zero_c``
+     - Zero area in UV space
+     - 48
+     - ``aniso_random``, ``errors``
+   * - ``level_zero_c``
+     - Answer at level 0
+     - 20,840
+     - ``query_writes``, ``query_random``
+   * - ``level_top_c``
+     - Answer at the group's top level
+     - 24,612
+     - ``query_writes``, ``query_random``
+   * - ``level_tie_c``
+     - A level error equal to the scaled width (a tie)
+     - 110
+     - ``query_monotonic``, ``cover``
+   * - ``query_at_group_write_c``
+     - Query in the cycle a group register is written
+     - 160
+     - ``query_writes``
+   * - ``query_at_table_write_c``
+     - Query in the cycle a table row is written
+     - 651
+     - ``query_writes``, ``query_registers``
+
+.. list-table:: FP32 class cover points, count and test with most hits
+   :header-rows: 1
+   :widths: 15 17 17 17 17 17
+
+   * - Field
+     - NaN
+     - +inf
+     - −inf
+     - Denormal
+     - ±0
+   * - w
+     - 24 (``errors``)
+     - 6 (``errors``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 8 (``cover``)
+   * - γ
+     - 8 (``desc_races``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 108 (``aniso_random``)
+   * - t
+     - 8 (``desc_races``)
+     - 10 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 4 (``cover``)
+   * - d.x
+     - 24 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 8 (``errors``)
+     - 44 (``errors``)
+   * - d.y
+     - 8 (``desc_races``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 8 (``errors``)
+     - 412 (``aniso_random``)
+   * - d.z
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 8 (``errors``)
+     - 72 (``aniso_random``)
+   * - p0.x
+     - 22 (``errors``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 554 (``aniso_random``)
+   * - p0.y
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 860 (``aniso_random``)
+   * - p0.z
+     - 6 (``errors``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 6,208 (``plane``)
+   * - p1.x
+     - 22 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 122 (``plane``)
+   * - p1.y
+     - 6 (``errors``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 730 (``aniso_random``)
+   * - p1.z
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 6,208 (``plane``)
+   * - p2.x
+     - 6 (``errors``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 572 (``aniso_random``)
+   * - p2.y
+     - 10 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
+     - 4 (``errors``)
+     - 492 (``mirror``)
+   * - p2.z
+     - 6 (``errors``)
+     - 6 (``errors``)
+     - 2 (``cover``)
+     - 4 (``errors``)
+     - 6,082 (``plane``)
+   * - query w
+     - 321 (``query_writes``)
+     - 318 (``query_writes``)
+     - 1 (``cover``)
+     - 3 (``query_special``)
+     - 23,494 (``query_writes``)
+   * - query γ
+     - 2 (``cover``)
+     - 2 (``cover``)
+     - 2 (``cover``)
+     - 2 (``cover``)
+     - 23,805 (``query_writes``)
+   * - query t
+     - 2 (``cover``)
+     - 3 (``query_special``)
+     - 1 (``cover``)
+     - 2 (``cover``)
+     - 3 (``query_special``)
+
 Deliberate test bugs
 ====================
 
