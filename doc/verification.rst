@@ -161,7 +161,8 @@ Results
 
 The figures below were measured on instrumented builds of the top-level
 testbench (``dv/run_tests.sh`` with ``--coverage-line --coverage-user`` added)
-over every test of ``dv/tests.list`` in the default and the minimal build.
+over every test of ``dv/tests.list`` in the default build and every test
+but ``cover`` in the minimal build.
 ``make coverage`` had not landed when they were taken, and the unit
 testbenches were not instrumented, so they count the top-level tests only.
 "Before" is the test list without the ``cover`` test and without exclusions,
@@ -250,7 +251,7 @@ the most hits.
      - Tests with most hits
    * - ``merge_onto_fill_c``
      - A lookup merges onto a pending fill
-     - 5,472
+     - 5,428
      - ``reset``, ``registers``
    * - ``invalidate_tex_merged_c``
      - Invalidate of one texture while merged waiters are pending
@@ -270,7 +271,7 @@ the most hits.
      - ``cover``
    * - ``every_entry_busy_with_miss_c``
      - Every entry pinned or pending with a miss waiting
-     - 8,603
+     - 8,365
      - ``axi_stress``, ``cover``
    * - ``fill_queue_full_c``
      - Fill queue full
@@ -282,11 +283,11 @@ the most hits.
      - ``cover``
    * - ``all_ids_outstanding_c``
      - All 16 IDs outstanding at once
-     - 668,519
+     - 666,162
      - ``accuracy``, ``aniso_random``
    * - ``beats_interleaved_c``
      - A beat of another ID between the two beats of a burst
-     - 618,621
+     - 617,719
      - ``accuracy``, ``aniso_random``
    * - ``slverr_beat0_c``
      - SLVERR on beat 0
@@ -322,7 +323,7 @@ the most hits.
      - ``backpressure``, ``random``
    * - ``status_ok_c``
      - Status OK returned
-     - 325,994
+     - 325,164
      - ``accuracy``, ``aniso_random``
    * - ``status_world_degen_c``
      - Status WORLD_DEGEN returned
@@ -338,7 +339,7 @@ the most hits.
      - ``errors``, ``desc_races``
    * - ``status_inf_c``
      - Status ERR_INF returned
-     - 124
+     - 94
      - ``errors``, ``cover``
    * - ``status_zero_dir_c``
      - Status ERR_ZERO_DIR returned
@@ -366,11 +367,11 @@ the most hits.
      - ``registers``
    * - ``nd_clamp_c``
      - A hit at the n·d clamp
-     - 2,009
+     - 2,007
      - ``registers``, ``accuracy``
    * - ``past_focus_c``
      - A cone past its focus
-     - 54,296
+     - 54,159
      - ``accuracy``, ``aniso_random``
    * - ``world_area_zero_c``
      - Zero area in world space
@@ -413,94 +414,94 @@ the most hits.
      - ±0
    * - w
      - 24 (``errors``)
-     - 6 (``errors``)
-     - 6 (``errors``)
+     - 5 (``errors``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 8 (``cover``)
+     - 6 (``cover``)
    * - γ
      - 8 (``desc_races``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 108 (``aniso_random``)
+     - 106 (``aniso_random``)
    * - t
      - 8 (``desc_races``)
-     - 10 (``errors``)
-     - 2 (``cover``)
+     - 9 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 4 (``cover``)
+     - 2 (``cover``)
    * - d.x
      - 24 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 8 (``errors``)
-     - 44 (``errors``)
+     - 42 (``errors``)
    * - d.y
      - 8 (``desc_races``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 8 (``errors``)
-     - 412 (``aniso_random``)
+     - 410 (``aniso_random``)
    * - d.z
      - 6 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 8 (``errors``)
-     - 72 (``aniso_random``)
+     - 70 (``aniso_random``)
    * - p0.x
      - 22 (``errors``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 554 (``aniso_random``)
+     - 552 (``aniso_random``)
    * - p0.y
      - 6 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 860 (``aniso_random``)
+     - 858 (``aniso_random``)
    * - p0.z
      - 6 (``errors``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 6,208 (``plane``)
+     - 6,206 (``plane``)
    * - p1.x
      - 22 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 122 (``plane``)
+     - 120 (``plane``)
    * - p1.y
      - 6 (``errors``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 730 (``aniso_random``)
+     - 728 (``aniso_random``)
    * - p1.z
      - 6 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 6,208 (``plane``)
+     - 6,206 (``plane``)
    * - p2.x
      - 6 (``errors``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 572 (``aniso_random``)
+     - 570 (``aniso_random``)
    * - p2.y
      - 10 (``errors``)
-     - 2 (``cover``)
-     - 6 (``errors``)
+     - 1 (``cover``)
+     - 5 (``errors``)
      - 4 (``errors``)
-     - 492 (``mirror``)
+     - 490 (``mirror``)
    * - p2.z
      - 6 (``errors``)
-     - 6 (``errors``)
-     - 2 (``cover``)
+     - 5 (``errors``)
+     - 1 (``cover``)
      - 4 (``errors``)
-     - 6,082 (``plane``)
+     - 6,080 (``plane``)
    * - query w
      - 321 (``query_writes``)
      - 318 (``query_writes``)
