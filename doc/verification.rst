@@ -161,8 +161,7 @@ Results
 
 The figures below were measured on instrumented builds of the top-level
 testbench (``dv/run_tests.sh`` with ``--coverage-line --coverage-user`` added)
-over every test of ``dv/tests.list`` in the default build and every test
-but ``cover`` in the minimal build.
+over every test of ``dv/tests.list`` in the default and the minimal build.
 ``make coverage`` had not landed when they were taken, and the unit
 testbenches were not instrumented, so they count the top-level tests only.
 "Before" is the test list without the ``cover`` test and without exclusions,
@@ -251,7 +250,7 @@ the most hits.
      - Tests with most hits
    * - ``merge_onto_fill_c``
      - A lookup merges onto a pending fill
-     - 5,428
+     - 5,577
      - ``reset``, ``registers``
    * - ``invalidate_tex_merged_c``
      - Invalidate of one texture while merged waiters are pending
@@ -267,27 +266,27 @@ the most hits.
      - ``errors``, ``registers``
    * - ``base_write_at_alloc_c``
      - Descriptor base write in the allocation cycle
-     - 4
+     - 8
      - ``cover``
    * - ``every_entry_busy_with_miss_c``
      - Every entry pinned or pending with a miss waiting
-     - 8,365
+     - 8,529
      - ``axi_stress``, ``cover``
    * - ``fill_queue_full_c``
      - Fill queue full
-     - 1,130
+     - 1,866
      - ``cover``, ``axi_stress``
    * - ``all_reads_outstanding_c``
      - 128 reads outstanding
-     - 149
+     - 298
      - ``cover``
    * - ``all_ids_outstanding_c``
      - All 16 IDs outstanding at once
-     - 666,162
+     - 668,544
      - ``accuracy``, ``aniso_random``
    * - ``beats_interleaved_c``
      - A beat of another ID between the two beats of a burst
-     - 617,719
+     - 618,435
      - ``accuracy``, ``aniso_random``
    * - ``slverr_beat0_c``
      - SLVERR on beat 0
@@ -307,7 +306,7 @@ the most hits.
      - ``registers``, ``errors``
    * - ``all_tags_in_use_c``
      - All 128 tags in use
-     - 95,184
+     - 95,361
      - ``backpressure``, ``random``
    * - ``warp_all_lanes_c``
      - A warp with 32 tags in flight
@@ -323,7 +322,7 @@ the most hits.
      - ``backpressure``, ``random``
    * - ``status_ok_c``
      - Status OK returned
-     - 325,164
+     - 325,946
      - ``accuracy``, ``aniso_random``
    * - ``status_world_degen_c``
      - Status WORLD_DEGEN returned
@@ -339,7 +338,7 @@ the most hits.
      - ``errors``, ``desc_races``
    * - ``status_inf_c``
      - Status ERR_INF returned
-     - 94
+     - 124
      - ``errors``, ``cover``
    * - ``status_zero_dir_c``
      - Status ERR_ZERO_DIR returned
@@ -367,11 +366,11 @@ the most hits.
      - ``registers``
    * - ``nd_clamp_c``
      - A hit at the n·d clamp
-     - 2,007
+     - 2,009
      - ``registers``, ``accuracy``
    * - ``past_focus_c``
      - A cone past its focus
-     - 54,159
+     - 54,283
      - ``accuracy``, ``aniso_random``
    * - ``world_area_zero_c``
      - Zero area in world space
@@ -414,94 +413,94 @@ the most hits.
      - ±0
    * - w
      - 24 (``errors``)
-     - 5 (``errors``)
-     - 5 (``errors``)
+     - 6 (``errors``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 6 (``cover``)
+     - 8 (``cover``)
    * - γ
      - 8 (``desc_races``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 106 (``aniso_random``)
+     - 108 (``aniso_random``)
    * - t
      - 8 (``desc_races``)
-     - 9 (``errors``)
-     - 1 (``cover``)
-     - 4 (``errors``)
+     - 10 (``errors``)
      - 2 (``cover``)
+     - 4 (``errors``)
+     - 4 (``cover``)
    * - d.x
      - 24 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 8 (``errors``)
-     - 42 (``errors``)
+     - 44 (``errors``)
    * - d.y
      - 8 (``desc_races``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 8 (``errors``)
-     - 410 (``aniso_random``)
+     - 412 (``aniso_random``)
    * - d.z
      - 6 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 8 (``errors``)
-     - 70 (``aniso_random``)
+     - 72 (``aniso_random``)
    * - p0.x
      - 22 (``errors``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 4 (``errors``)
-     - 552 (``aniso_random``)
+     - 554 (``aniso_random``)
    * - p0.y
      - 6 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 858 (``aniso_random``)
+     - 860 (``aniso_random``)
    * - p0.z
      - 6 (``errors``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 4 (``errors``)
-     - 6,206 (``plane``)
+     - 6,208 (``plane``)
    * - p1.x
      - 22 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 120 (``plane``)
+     - 122 (``plane``)
    * - p1.y
      - 6 (``errors``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 4 (``errors``)
-     - 728 (``aniso_random``)
+     - 730 (``aniso_random``)
    * - p1.z
      - 6 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 6,206 (``plane``)
+     - 6,208 (``plane``)
    * - p2.x
      - 6 (``errors``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 4 (``errors``)
-     - 570 (``aniso_random``)
+     - 572 (``aniso_random``)
    * - p2.y
      - 10 (``errors``)
-     - 1 (``cover``)
-     - 5 (``errors``)
+     - 2 (``cover``)
+     - 6 (``errors``)
      - 4 (``errors``)
-     - 490 (``mirror``)
+     - 492 (``mirror``)
    * - p2.z
      - 6 (``errors``)
-     - 5 (``errors``)
-     - 1 (``cover``)
+     - 6 (``errors``)
+     - 2 (``cover``)
      - 4 (``errors``)
-     - 6,080 (``plane``)
+     - 6,082 (``plane``)
    * - query w
      - 321 (``query_writes``)
      - 318 (``query_writes``)
