@@ -231,11 +231,12 @@ The six branches left open are in the triangle geometry: the zero input of
 ``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``, the
 underflow arm of ``rescale`` in ``krl_geom_pos``, both clamps of ``to_axis``
 in ``krl_major_axis``, and the -32768 arm of ``magnitude`` in
-``krl_oct_decode``. The ``cover`` test drives -32768 into both octahedral
-components and the scoreboard checks the result, yet Verilator reports the
-arm as never taken. It also reports each ``?:`` arm of the same function as
-taken once in over 27,000 calls, so we read its counts inside that function
-as unreliable and leave the line in the figures.
+``krl_oct_decode``. Each is an ``if`` whose body is an early ``return``, and
+Verilator does not count such an arm. The calls did take them: in every case
+the function body ran more often than its ``else`` arm (for example 3,304,704
+calls of ``magnitude`` against 3,304,696 ``else`` arms, the eight others
+being the -32768 codes of the ``cover`` test). We leave them in the figures
+rather than exclude reachable lines.
 
 Each count below is the sum over both builds. The tests named are those with
 the most hits.
