@@ -1,0 +1,30 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 12
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_ram_1r1w_mask.sv krl_ram_1r1w.sv krl_fifo.sv krl_attr_fetch.sv krl_attr_fetch_formal.sv --top krl_attr_fetch_formal
+prep -top krl_attr_fetch_formal
+
+[files]
+../../rtl/krl_pkg.sv
+../krl_formal_pkg.sv
+../../rtl/krl_ram_1r1w_mask.sv
+../../rtl/krl_ram_1r1w.sv
+../../rtl/krl_fifo.sv
+../../rtl/krl_attr_fetch.sv
+krl_attr_fetch_formal.sv
