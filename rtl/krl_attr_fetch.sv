@@ -360,6 +360,44 @@ module krl_attr_fetch
     beat_valid_q |-> beat_last_q == beat_second);
   id_fifo_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !id_full[arid_o]);
+
+  // Per-ID order: record ready comes for the oldest read issued on its ID, once per read
+  logic [NumTags-1:0] issued_q;
+  logic [TagW-1:0] issue_count_q[NumIds];
+  logic [TagW-1:0] done_count_q[NumIds];
+  logic [TagW-1:0] issue_order_q[NumTags];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        issue_count_q[id] <= '0;
+        done_count_q[id]  <= '0;
+      end
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        issue_order_q[t] <= '0;
+      end
+    end else begin
+      if (done_valid_o) begin
+        issued_q[done_tag_o] <= 1'b0;
+        done_count_q[beat_id_q] <= done_count_q[beat_id_q] + 1'b1;
+      end
+      if (ar_fire) begin
+        issued_q[ar_q.tag] <= 1'b1;
+        issue_count_q[arid_o] <= issue_count_q[arid_o] + 1'b1;
+        issue_order_q[ar_q.tag] <= issue_count_q[arid_o];
+      end
+    end
+  end
+
+  ar_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_fire |-> tag_busy_q[ar_q.tag] && !issued_q[ar_q.tag]);
+  done_issued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> issued_q[done_tag_o]);
+  done_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o |-> issue_order_q[done_tag_o] == done_count_q[beat_id_q]);
 `endif
 
 endmodule

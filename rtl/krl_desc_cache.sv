@@ -582,6 +582,41 @@ module krl_desc_cache
   r_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rvalid_i && rready_o |-> state_q[rid_i] == EntryPending && rlast_i);
+
+  // Pin count of every entry, with an unpin still on its way counted as a holder
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_pin_check
+    logic [PinW-1:0] holders;
+
+    always_comb begin
+      holders = PinW'(unpin_valid_q && unpin_entry_q == DescIdW'(e));
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        holders += PinW'(pinned_q[t] && tag_entry_q[t] == DescIdW'(e));
+      end
+    end
+
+    pins_match_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pins_q[e] == holders);
+
+    for (genvar other = e + 1; other < NumEntries; other++) begin : gen_pair
+      one_live_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(live[e] && live[other] && tex_q[e] == tex_q[other]));
+    end
+  end
+
+  // Every lookup is in the pipeline, waits on a pending entry, or is being answered
+  for (genvar t = 0; t < NumTags; t++) begin : gen_lookup_check
+    logic in_pipe;
+
+    assign in_pipe = (cmp_valid_q && cmp_tag_q == TagW'(t)) || (act_valid_q && act_tag_q == TagW'(t));
+
+    lookup_tracked_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q[t] |-> in_pipe || waiting_q[t] || resolved_o[t]);
+    waiter_pending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting_q[t] |-> state_q[tag_entry_q[t]] == EntryPending);
+  end
 `endif
 
 endmodule

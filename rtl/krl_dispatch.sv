@@ -87,6 +87,27 @@ module krl_dispatch #(
   head_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_phase && |head_ready |-> head_found && head_i[head_tag]);
+
+  // A ready head waits at most one pick per other tag, two cycles each
+  localparam int unsigned HeadWaitMax = 2 * NumTags;
+  localparam int unsigned HeadWaitW = $clog2(HeadWaitMax + 2);
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_head_wait
+    logic [HeadWaitW-1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!head_ready[t] || (disp_valid_o && disp_tag_o == TagW'(t))) begin
+        wait_q <= '0;
+      end else if (32'(wait_q) <= HeadWaitMax) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    head_wait_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q) <= HeadWaitMax);
+  end
 `endif
 
 endmodule

@@ -79,6 +79,30 @@ module krl_tag_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |-> !free_q[free_tag_i]);
   alloc_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |=> !alloc_i);
+
+  // Tags handed out and not yet returned
+  logic [NumTags-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      if (free_valid_i) begin
+        issued_q[free_tag_i] <= 1'b0;
+      end
+      if (alloc_i) begin
+        issued_q[next_tag_q] <= 1'b1;
+      end
+    end
+  end
+
+  alloc_unused_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !issued_q[next_tag_q]);
+  no_lost_tag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_q == ~issued_q);
+  offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !next_valid_q && free_q != '0 |=> next_valid_q);
 `endif
 
 endmodule

@@ -354,6 +354,38 @@ module krl_warp_lists
     fair_pick_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(passed_over_q) < NumWarps);
   end
+
+  // Per-warp order: each pick takes the oldest append of its warp not yet picked. The counts
+  // wrap, which is safe because a warp never has more than NumTags tags listed.
+  localparam int unsigned OrderW = TagW + 1;
+
+  logic [OrderW-1:0] appended_q[NumWarps];
+  logic [OrderW-1:0] picked_q[NumWarps];
+  logic [OrderW-1:0] order_q[NumTags];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < NumWarps; w++) begin
+        appended_q[w] <= '0;
+        picked_q[w]   <= '0;
+      end
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        order_q[t] <= '0;
+      end
+    end else begin
+      if (pick_found) begin
+        picked_q[pick_index] <= picked_q[pick_index] + 1'b1;
+      end
+      if (append_valid_i) begin
+        appended_q[append_warp_i[WarpIdxW-1:0]] <= appended_q[append_warp_i[WarpIdxW-1:0]] + 1'b1;
+        order_q[append_tag_i] <= appended_q[append_warp_i[WarpIdxW-1:0]];
+      end
+    end
+  end
+
+  pick_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_found |-> order_q[pick_tag_o] == picked_q[pick_index]);
 `endif
 
 endmodule
