@@ -3,7 +3,7 @@
 BUILD   ?= build
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test unit tb mutants synth clean
+.PHONY: ci lint elab test unit tb mutants formal synth clean
 
 ci: lint elab test mutants
 
@@ -24,6 +24,10 @@ tb:
 
 mutants:
 	python3 scripts/run_mutants.py $(BUILD)/mutants
+
+formal:
+	formal/run.sh $(BUILD)/formal
+	formal/eqy/run.sh $(BUILD)/formal/eqy
 
 synth:
 	syn/synth.sh $(BUILD)/synth

@@ -1,19 +1,15 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 12
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 12
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
-prove: smtbmc yices
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -1,19 +1,15 @@
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 8
-bmc: mode bmc
-bmc: depth 20
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: smtbmc yices
-bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

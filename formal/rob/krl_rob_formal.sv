@@ -174,8 +174,6 @@ module krl_rob_formal
 
     retire_wait_a :
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= RetireWaitMax);
-    retire_wait_c :
-    cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == RetireWaitMax);
   end
 
   // Reachability

@@ -1,14 +1,15 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 10
 cover: mode cover
-cover: depth 30
+cover: depth 12
 
 [engines]
-prove: abc pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -1,0 +1,166 @@
+// Warp list proof harness
+module krl_warp_lists_formal
+  import krl_pkg::*;
+  import krl_formal_pkg::*;
+#(
+    parameter krl_cfg_t Cfg = KrlCfgFormal,
+    localparam int unsigned NumTags = Cfg.num_tags,
+    localparam int unsigned NumWarps = Cfg.num_warps,
+    localparam int unsigned TagW = tag_w(Cfg)
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             append_valid_i,
+    input logic [ TagW-1:0] append_tag_i,
+    input logic [WarpW-1:0] append_warp_i,
+    input logic             res_valid_i,
+    input logic [ TagW-1:0] res_tag_i,
+    input logic             pick_enable_i
+);
+
+  localparam int unsigned WarpIdxW = $clog2(NumWarps);
+  // Sequence numbers count appends per warp, and a warp never lists more than NumTags
+  localparam int unsigned SeqW = TagW + 1;
+  // Cycles the finished oldest tag of a warp waits for its pick while picks are enabled
+  localparam int unsigned RetireWaitMax = NumWarps - 1;
+  localparam int unsigned WaitW = 4;
+
+  typedef logic [SeqW-1:0] seq_t;
+
+  logic               pick_valid;
+  logic [  WarpW-1:0] pick_warp;
+  logic [   TagW-1:0] pick_tag;
+  logic [NumTags-1:0] head;
+
+  krl_warp_lists #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(append_valid_i),
+      .append_tag_i  (append_tag_i),
+      .append_warp_i (append_warp_i),
+      .res_valid_i   (res_valid_i),
+      .res_tag_i     (res_tag_i),
+      .pick_enable_i (pick_enable_i),
+      .pick_valid_o  (pick_valid),
+      .pick_warp_o   (pick_warp),
+      .pick_tag_o    (pick_tag),
+      .head_o        (head)
+  );
+
+  // Reset first
+  logic started_q;
+
+  initial started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  reset_first_m :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // Shadow of every tag and warp
+  logic [NumTags-1:0] listed_q;
+  logic [NumTags-1:0] finished_q;
+  logic [WarpIdxW-1:0] tag_warp_q[NumTags];
+  seq_t tag_seq_q[NumTags];
+  seq_t appended_q[NumWarps];
+  seq_t picked_q[NumWarps];
+
+  logic [WarpIdxW-1:0] append_warp;
+  logic [WarpIdxW-1:0] picked_warp;
+
+  assign append_warp = WarpIdxW'(append_warp_i);
+  assign picked_warp = WarpIdxW'(pick_warp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q   <= '0;
+      finished_q <= '0;
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        tag_warp_q[t] <= '0;
+        tag_seq_q[t]  <= '0;
+      end
+      for (int unsigned w = 0; w < NumWarps; w++) begin
+        appended_q[w] <= '0;
+        picked_q[w]   <= '0;
+      end
+    end else begin
+      if (pick_valid) begin
+        listed_q[pick_tag]    <= 1'b0;
+        picked_q[picked_warp] <= picked_q[picked_warp] + 1'b1;
+      end
+      if (res_valid_i) begin
+        finished_q[res_tag_i] <= 1'b1;
+      end
+      if (append_valid_i) begin
+        listed_q[append_tag_i]   <= 1'b1;
+        finished_q[append_tag_i] <= 1'b0;
+        tag_warp_q[append_tag_i] <= append_warp;
+        tag_seq_q[append_tag_i]  <= appended_q[append_warp];
+        appended_q[append_warp]  <= appended_q[append_warp] + 1'b1;
+      end
+    end
+  end
+
+  // Intake and cone update rules: a tag is appended only once it has been picked, and its
+  // result comes once, after the append
+  append_free_m :
+  assume property (@(posedge clk_i) !append_valid_i || !listed_q[append_tag_i]);
+  append_warp_m :
+  assume property (@(posedge clk_i) !append_valid_i || 32'(append_warp_i) < NumWarps);
+  res_listed_m :
+  assume property (@(posedge clk_i)
+    !res_valid_i || (listed_q[res_tag_i] && !finished_q[res_tag_i]));
+
+  // Per-warp order and exactly once
+  pick_listed_a :
+  assert property (@(posedge clk_i) !rst_ni || !pick_valid ||
+    (listed_q[pick_tag] && finished_q[pick_tag] && tag_warp_q[pick_tag] == picked_warp));
+  pick_warp_a :
+  assert property (@(posedge clk_i) !rst_ni || !pick_valid || 32'(pick_warp) < NumWarps);
+  pick_order_a :
+  assert property (@(posedge clk_i) !rst_ni || !pick_valid ||
+    tag_seq_q[pick_tag] == picked_q[picked_warp]);
+  pick_enabled_a :
+  assert property (@(posedge clk_i) !rst_ni || !pick_valid || pick_enable_i);
+
+  // Every finished tag leaves: the oldest tag of a warp, once finished, waits a bounded time
+  // while picks are enabled
+  for (genvar w = 0; w < NumWarps; w++) begin : gen_warp
+    logic oldest_finished;
+    logic [WaitW-1:0] wait_q;
+
+    always_comb begin
+      oldest_finished = 1'b0;
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (listed_q[t] && finished_q[t] && tag_warp_q[t] == WarpIdxW'(w) &&
+            tag_seq_q[t] == picked_q[w]) begin
+          oldest_finished = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!oldest_finished || !pick_enable_i || (pick_valid && picked_warp == WarpIdxW'(w))) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    retire_wait_a :
+    assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= RetireWaitMax);
+    retire_wait_c :
+    cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == RetireWaitMax);
+  end
+
+  // Reachability
+  many_listed_c :
+  cover property (@(posedge clk_i) rst_ni && $countones(listed_q) >= 6 && pick_valid);
+
+endmodule
