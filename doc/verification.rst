@@ -113,6 +113,66 @@ Unit testbenches
    * - ``ref_model``
      - The reference model itself, on hand-computed cases.
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on one harness per unit in ``formal/``, at the
+small sizes of ``krl_formal_pkg`` (8 tags, 2 warps, 2 AXI IDs, 4 descriptor
+entries). Yosys reads only single-expression
+assertions, so each harness keeps its own shadow state and constrains the
+unit's inputs to the rules that its neighbours follow. The same properties are
+written as concurrent assertions at the end of the RTL modules, where every
+simulation checks them at full size. Each proof also has a cover run that
+reaches its interesting states, so that the constraints are not vacuous.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Properties
+     - Kind
+   * - Tag free list
+     - A tag is never handed out while in use, the free bitmap is exactly the
+       set of tags not in use, and a free tag is offered within two cycles.
+     - Full proof (PDR)
+   * - Dispatch
+     - A ready warp head is dispatched within 2 × num_tags cycles (16 at 8
+       tags), one head pick per other tag. The cover run reaches 16, so the
+       bound is exact.
+     - Full proof (PDR)
+   * - Descriptor cache
+     - Each entry's pin count equals the tags pinned on it, no pinned or
+       pending entry is allocated, at most one live entry per texture, every
+       lookup is answered exactly once and every waiter sits on a pending
+       entry whose fill is queued or in flight.
+     - Full proof (k-induction, depth 8)
+   * - Warp lists
+     - Picks follow per-warp append order, each appended tag is picked once
+       and only after its result, and a finished oldest tag is picked within
+       one cycle while picks are enabled.
+     - Bounded, depth 9
+   * - Reorder buffer
+     - Responses leave in per-warp order, once per appended hit, with that
+       hit's result, and a finished oldest hit leaves within 6 cycles while
+       the texture unit is ready.
+     - Bounded, depth 10
+   * - Attribute fetch
+     - Every request is issued once on the ID of its tag, record ready comes
+       once per read, in order per ID and with the error of either beat, and
+       no request is lost before AR.
+     - Bounded, depth 12
+
+Note that the bounded proofs cover only traces up to their depth. The
+reorder buffer, warp list and attribute fetch properties did not close by
+induction or PDR in the time we gave them, because their invariants involve
+the linked lists and the queue RAM contents.
+
+The two equivalent mutants are handled in ``formal/eqy/run.sh``, which
+applies the row to a copy under ``build/`` and runs eqy against the product.
+M26 is proved equivalent. M30 stays waived by argument, because eqy leaves it
+undecided.
+
 Deliberate test bugs
 ====================
 

@@ -14,17 +14,4 @@ package krl_formal_pkg;
       en_gate: 1'b0
   };
 
-  // Reorder buffer proof, whose linked lists grow fast with the tag count
-  localparam krl_cfg_t KrlCfgFormalRob = '{
-      num_tags: 4,
-      num_warps: 2,
-      num_attr_ids: 2,
-      num_desc_entries: 4,
-      num_groups: 64,
-      num_levels: 16,
-      en_aniso: 1'b0,
-      en_curvature: 1'b0,
-      en_gate: 1'b0
-  };
-
 endpackage
