@@ -4,7 +4,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=${1:-$root/build/formal}
+out=$(realpath -m "${1:-$root/build/formal}")
 jobs=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 mkdir -p "$out"

@@ -4,7 +4,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=${1:-$root/build/formal/eqy}
+out=$(realpath -m "${1:-$root/build/formal/eqy}")
 shift $(($# > 0 ? 1 : 0))
 ids=("${@:-M26}")
 export TMPDIR=/tmp
