@@ -1,0 +1,26 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_ram_1r1w_mask.sv krl_ram_1r1w.sv krl_fifo.sv krl_attr_fetch.sv krl_attr_fetch_formal.sv --top krl_attr_fetch_formal
+prep -top krl_attr_fetch_formal
+
+[files]
+../../rtl/krl_pkg.sv
+../krl_formal_pkg.sv
+../../rtl/krl_ram_1r1w_mask.sv
+../../rtl/krl_ram_1r1w.sv
+../../rtl/krl_fifo.sv
+../../rtl/krl_attr_fetch.sv
+krl_attr_fetch_formal.sv
