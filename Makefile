@@ -1,11 +1,29 @@
 # Krump-LOD build and check targets
 
-BUILD   ?= build
+BUILD ?= build
+SHELL := bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test unit tb mutants synth clean
+# Verilator objects go through ccache. Paths under the repository are hashed relative to the
+# working folder, so the mutants' copies of the tree hit the entries of the first build.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-ci: lint elab test mutants
+# The test builds are instrumented, so that make coverage reads their data instead of running
+# every test again
+export COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+
+.PHONY: ci lint elab test coverage formal unit tb mutants synth clean
+
+# Lint and elaboration run beside the test builds
+ci:
+	LINT_JOBS=2 ELAB_JOBS=2 $(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
+	$(MAKE) --no-print-directory mutants
 
 lint:
 	scripts/lint.sh $(BUILD)/lint
@@ -16,14 +34,22 @@ elab:
 test:
 	scripts/test.sh $(BUILD)/test
 
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage $(BUILD)/test
+
+formal:
+	@test -x formal/run.sh || { echo "formal: FAILED (formal/run.sh is missing)"; exit 1; }
+	formal/run.sh $(BUILD)/formal
+
 unit:
 	dv/run_units.sh $(BUILD)/unit
 
 tb:
 	dv/run_tests.sh $(BUILD)/tb
 
+# MUTANTS picks rows by id, e.g. make mutants MUTANTS="M01 M20"
 mutants:
-	python3 scripts/run_mutants.py $(BUILD)/mutants
+	python3 scripts/run_mutants.py $(BUILD)/mutants $(MUTANTS)
 
 synth:
 	syn/synth.sh $(BUILD)/synth

@@ -26,5 +26,5 @@ passed=$(grep -c '^PASS' "$out/verdicts.txt")
 failed=$(grep -c '^FAIL' "$out/verdicts.txt")
 missing=$(( ${#units[@]} - passed - failed ))
 failed=$(( failed + missing ))
-echo "units: $passed passed, $failed failed"
+echo "units: $passed passed, $failed failed (${SECONDS}s)"
 [ "$failed" -eq 0 ]

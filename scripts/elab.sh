@@ -35,4 +35,4 @@ if [ "$passed" -ne "$builds" ]; then
   echo "elab: FAILED ($passed of $builds builds passed)"
   exit 1
 fi
-echo "elab: passed ($builds builds)"
+echo "elab: passed ($builds builds, ${SECONDS}s)"

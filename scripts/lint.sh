@@ -28,4 +28,4 @@ if [ "$passed" -ne "$builds" ]; then
   echo "lint: FAILED ($passed of $builds builds passed)"
   exit 1
 fi
-echo "lint: passed ($builds builds)"
+echo "lint: passed ($builds builds, ${SECONDS}s)"

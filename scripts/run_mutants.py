@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 TABLE = Path("dv/mutants.tsv")
@@ -52,13 +54,16 @@ def run(row, out):
     if lint.returncode != 0:
         return row, "build error"
 
-    kind, name = row["test"].split(":")
+    # A test may carry knobs of its run script, e.g. "unit:desc_cache CYCLES=8000"
+    test, *knobs = row["test"].split()
+    kind, name = test.split(":")
+    env = dict(os.environ, **dict(knob.split("=", 1) for knob in knobs))
     if kind == "unit":
-        command = [f"dv/unit/{name}/run.sh", "build/unit"]
+        command = [f"dv/unit/{name}/run.sh", f"build/unit/{name}"]
     else:
         command = ["dv/run_tests.sh", "build/tb", name]
     try:
-        result = subprocess.run(command, cwd=root, capture_output=True, text=True,
+        result = subprocess.run(command, cwd=root, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row, "timeout"
@@ -73,11 +78,13 @@ def run(row, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
     parser.add_argument("ids", nargs="*")
     args = parser.parse_intermixed_args()
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("BUILD_JOBS", "2")
+    start = time.monotonic()
 
     rows = [r for r in load() if not args.ids or r["id"] in args.ids]
     waived = {}
@@ -99,7 +106,7 @@ def main():
 
     killed = verdicts.count("killed") + verdicts.count("waived")
     others = len(verdicts) - killed
-    print(f"mutants: {killed} passed, {others} failed")
+    print(f"mutants: {killed} passed, {others} failed ({time.monotonic() - start:.0f}s)")
     sys.exit(0 if others == 0 else 1)
 
 

@@ -1,20 +1,28 @@
 #!/usr/bin/env bash
-# Unit testbenches, then the top-level tests of the default and the minimal build, with one
+# Unit testbenches and the top-level tests of every shipped build, side by side, with one
 # closing count
 set -uo pipefail
 out=${1:-build/test}
 mkdir -p "$out"
-dv/run_units.sh "$out/unit" >"$out/units.txt" 2>&1 &
-units_pid=$!
-dv/run_tests.sh "$out/tb_default" >"$out/tests_default.txt" 2>&1 &
-default_pid=$!
-KRL_CFG=KrlCfgMin dv/run_tests.sh "$out/tb_min" >"$out/tests_min.txt" 2>&1 &
-min_pid=$!
-wait "$units_pid" "$default_pid" "$min_pid"
 
-# Latency in every other shipped build
-grep -vE '^\s*(#|$)' syn/builds.list | grep -vE '^(default|min) ' |
-  xargs -P 3 -L 1 bash -c 'KRL_CFG="$2" dv/run_tests.sh "$0/tb_$1" latency >"$0/tests_$1.txt" 2>&1' "$out"
+# Two compile jobs per build, and the units beside as many top-level builds as leave two
+# jobs per core pair. The default and minimal builds run every test, the others the latency
+# test only.
+cores=$(nproc)
+lanes=$((cores / 2 - 1 > 1 ? cores / 2 - 1 : 1))
+export BUILD_JOBS=2 TEST_JOBS=2
+UNIT_JOBS=1 dv/run_units.sh "$out/unit" >"$out/units.txt" 2>&1 &
+units_pid=$!
+{
+  echo "default - all"
+  echo "min KrlCfgMin all"
+  grep -vE '^\s*(#|$)' syn/builds.list | grep -vE '^(default|min) ' | sed 's/$/ latency/'
+} | xargs -P "$lanes" -L 1 bash -c '
+  name=$1 config=$2 tests=$3
+  [ "$config" = - ] && config=
+  [ "$tests" = all ] && tests=
+  KRL_CFG=$config dv/run_tests.sh "$0/tb_$name" $tests >"$0/tests_$name.txt" 2>&1' "$out"
+wait "$units_pid"
 
 passed=0
 failed=0
@@ -34,4 +42,5 @@ for build in $(grep -vE '^\s*(#|$)' syn/builds.list | cut -d' ' -f1); do
   failed=$((failed + $(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$line")))
 done
 echo "$passed passed, $failed failed"
+echo "test: ${SECONDS}s"
 [ "$failed" -eq 0 ]

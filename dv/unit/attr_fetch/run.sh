@@ -3,18 +3,18 @@
 # Usage: dv/unit/attr_fetch/run.sh [build folder], from anywhere in the repository.
 set -euo pipefail
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-out=${1:-$root/build/unit/attr_fetch}
-here=$root/dv/unit/attr_fetch
+out=$(realpath -m "${1:-build/unit/attr_fetch}")
+cd "$(dirname "$0")/../../.."
+here=dv/unit/attr_fetch
 seed=${SEED:-1}
 
 rtl=(
-  "$root/rtl/krl_pkg.sv"
-  "$root/rtl/krl_fifo.sv"
-  "$root/rtl/krl_ram_1r1w.sv"
-  "$root/rtl/krl_ram_1r1w_mask.sv"
-  "$root/rtl/macros/fakeregfile_128x64.sv"
-  "$root/rtl/macros/fakeregfile_64x64.sv"
+  "rtl/krl_pkg.sv"
+  "rtl/krl_fifo.sv"
+  "rtl/krl_ram_1r1w.sv"
+  "rtl/krl_ram_1r1w_mask.sv"
+  "rtl/macros/fakeregfile_128x64.sv"
+  "rtl/macros/fakeregfile_64x64.sv"
 )
 
 build() {
@@ -22,9 +22,10 @@ build() {
   local top=$2
   shift 2
   mkdir -p "$out/$name"
-  verilator --binary --timing --assert -j 0 --Mdir "$out/$name" -o sim --top-module "$top" \
-    "$@" >"$out/$name/build.log" 2>&1 || {
+  verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} --Mdir "$out/$name" \
+    -o sim --top-module "$top" "$@" >"$out/$name/build.log" 2>&1 || {
     cat "$out/$name/build.log"
+    echo "FAIL build"
     return 1
   }
 }
@@ -32,17 +33,17 @@ build() {
 run() {
   local name=$1
   echo "== $name"
-  "$out/$name/sim" +verilator+seed+"$seed" | tee "$out/$name/sim.log"
+  "$out/$name/sim" +verilator+seed+"$seed" +verilator+coverage+file+"$out/$name.dat" | tee "$out/$name/sim.log"
   grep -q '^PASS$' "$out/$name/sim.log"
 }
 
 build prims krl_prims_tb "${rtl[@]}" "$here/krl_ram_check.sv" "$here/krl_prims_tb.sv"
 build prims_flops krl_prims_tb -DKRL_RAM_FORCE_FLOPS "${rtl[@]}" "$here/krl_ram_check.sv" \
   "$here/krl_prims_tb.sv"
-build attr_fetch krl_attr_fetch_tb "${rtl[@]}" "$root/rtl/krl_attr_fetch.sv" \
+build attr_fetch krl_attr_fetch_tb "${rtl[@]}" "rtl/krl_attr_fetch.sv" \
   "$here/krl_attr_fetch_tb_pkg.sv" "$here/krl_axi_record_slave.sv" "$here/krl_attr_fetch_tb.sv"
 build attr_fetch_flops krl_attr_fetch_tb -DKRL_RAM_FORCE_FLOPS "${rtl[@]}" \
-  "$root/rtl/krl_attr_fetch.sv" "$here/krl_attr_fetch_tb_pkg.sv" "$here/krl_axi_record_slave.sv" \
+  "rtl/krl_attr_fetch.sv" "$here/krl_attr_fetch_tb_pkg.sv" "$here/krl_axi_record_slave.sv" \
   "$here/krl_attr_fetch_tb.sv"
 
 run prims

@@ -8,11 +8,12 @@ rtl=()
 for file in krl_pkg.sv krl_ram_1r1w.sv krl_ram_1r1w_mask.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_desc_cache.sv; do
   rtl+=("rtl/$file")
 done
-verilator --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \
+verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 --x-assign unique --x-initial unique \
   --top-module tb_desc_cache -Mdir "$out/obj" "${rtl[@]}" dv/unit/desc_cache/tb_desc_cache.sv >"$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
   echo "FAIL build"
   exit 1
 }
-"$out/obj/Vtb_desc_cache" +seed="$seed" +cycles=${CYCLES:-40000} +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$out/run.log"
+"$out/obj/Vtb_desc_cache" +seed="$seed" +cycles=${CYCLES:-40000} +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$out/desc_cache.dat" | tee "$out/run.log"
 grep -q "^PASSED" "$out/run.log"

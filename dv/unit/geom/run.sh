@@ -3,15 +3,16 @@
 # then the curvature and anisotropy features in every switch combination
 set -euo pipefail
 out=${1:-build/unit/geom}
+benches=${BENCHES:-"base a0_c0 a1_c0 a0_c1 a1_c1"}
 mkdir -p "$out"
 
 rtl="rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_two_diff.sv rtl/krl_fp_sop.sv"
 features="rtl/krl_sfu_table.sv rtl/krl_sfu_lane.sv rtl/krl_oct_decode.sv rtl/krl_curvature.sv
   rtl/krl_major_axis.sv rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv rtl/krl_cone_update.sv"
+flags="--binary --timing --assert -O2 -Wno-fatal -j ${BUILD_JOBS:-2} ${COVERAGE_FLAGS:-}"
 
 build_base() {
-  verilator --binary --timing --assert -O2 -Wno-fatal --build-jobs 8 -CFLAGS -O1 -Mdir "$out/obj" \
-    --top-module tb_krl_geom \
+  verilator $flags -CFLAGS -O1 -Mdir "$out/obj" --top-module tb_krl_geom \
     $rtl rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv \
     dv/unit/geom/krl_geom_ref_pkg.sv dv/unit/geom/tb_krl_sfu_model.sv \
     dv/unit/geom/tb_krl_geom.sv >"$out/build.log" 2>&1
@@ -21,33 +22,40 @@ build_base() {
 # and run fewer hits.
 build_features() {
   local aniso=$1 curv=$2 hits=$3 dir="$out/features_a$1_c$2"
-  verilator --binary --timing --assert -O2 -Wno-fatal --build-jobs 8 -CFLAGS -O0 -Mdir "$dir" \
+  verilator $flags -CFLAGS -O0 -Mdir "$dir" \
     --top-module tb_krl_geom_features -GEnAniso="$aniso" -GEnCurv="$curv" -GNumHits="$hits" \
     $rtl $features dv/unit/geom/krl_geom_ref_pkg.sv dv/unit/geom/tb_krl_geom_features.sv \
     >"$dir.build.log" 2>&1
 }
 
 pids=()
-build_base & pids+=($!)
-build_features 0 0 2000 & pids+=($!)
-build_features 1 0 2000 & pids+=($!)
-build_features 0 1 2000 & pids+=($!)
-build_features 1 1 3000 & pids+=($!)
+for bench in $benches; do
+  case $bench in
+    base) build_base & ;;
+    a1_c1) build_features 1 1 3000 & ;;
+    *) build_features "${bench:1:1}" "${bench:4:1}" 2000 & ;;
+  esac
+  pids+=($!)
+done
 status=0
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
 done
 if [ "$status" -ne 0 ]; then
-  cat "$out"/*.build.log "$out/build.log" | grep -B1 -A4 '%Error' || true
-  echo "FAIL: build"
+  cat "$out"/*.build.log "$out/build.log" 2>/dev/null | grep -B1 -A4 '%Error' || true
+  echo "FAIL build"
   exit 1
 fi
 
-"$out/obj/Vtb_krl_geom" | tee "$out/run.log"
-grep -q '^PASS' "$out/run.log" || status=1
-for cfg in a0_c0 a1_c0 a0_c1 a1_c1; do
-  "$out/features_$cfg/Vtb_krl_geom_features" | tee "$out/features_$cfg.log" || true
-  grep -q '^PASS' "$out/features_$cfg.log" || { echo "FAIL: features $cfg"; status=1; }
+for bench in $benches; do
+  if [ "$bench" = base ]; then
+    "$out/obj/Vtb_krl_geom" +verilator+coverage+file+"$out/base.dat" | tee "$out/run.log"
+    grep -q '^PASS' "$out/run.log" || status=1
+    continue
+  fi
+  "$out/features_$bench/Vtb_krl_geom_features" +verilator+coverage+file+"$out/features_$bench.dat" |
+    tee "$out/features_$bench.log" || true
+  grep -q '^PASS' "$out/features_$bench.log" || { echo "FAIL: features $bench"; status=1; }
 done
 [ "$status" -eq 0 ] && echo "PASS geom"
 exit $status

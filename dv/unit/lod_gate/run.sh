@@ -10,12 +10,13 @@ for file in krl_pkg.sv macros/fakeregfile_64x64.sv macros/fakeregfile_128x64.sv 
   krl_regs.sv krl_lod_gate.sv; do
   rtl+=("rtl/$file")
 done
-verilator --binary --timing --assert -j 0 -O2 -CFLAGS -O1 -Wno-fatal \
+verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -CFLAGS -O1 -Wno-fatal \
   --top-module tb_krl_lod_gate -Mdir "$out/obj" "${rtl[@]}" \
   dv/unit/lod_gate/tb_krl_lod_gate.sv >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"
   echo "FAIL build"
   exit 1
 }
-"$out/obj/Vtb_krl_lod_gate" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$out/run.log"
+"$out/obj/Vtb_krl_lod_gate" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$out/lod_gate.dat" | tee "$out/run.log"
 grep -q "^PASSED" "$out/run.log"

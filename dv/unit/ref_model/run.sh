@@ -3,15 +3,16 @@
 # Usage: dv/unit/ref_model/run.sh [build folder], from anywhere in the repository.
 set -euo pipefail
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-out=${1:-$root/build/unit/ref_model}
+out=$(realpath -m "${1:-build/unit/ref_model}")
+cd "$(dirname "$0")/../../.."
 seed=${SEED:-1}
 
 mkdir -p "$out"
-verilator --binary --assert -j 0 --Mdir "$out" -o sim --top-module krl_ref_model_tb \
-  -I"$root/dv/tb" "$root/rtl/krl_pkg.sv" "$root/dv/unit/ref_model/krl_ref_model_tb.sv" \
+verilator --binary --assert -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim --top-module krl_ref_model_tb \
+  -Idv/tb rtl/krl_pkg.sv dv/unit/ref_model/krl_ref_model_tb.sv \
   >"$out/build.log" 2>&1 || {
   cat "$out/build.log"
+  echo "FAIL build"
   exit 1
 }
 "$out/sim" +verilator+seed+"$seed" | tee "$out/sim.log"

@@ -14,9 +14,9 @@ cmp "$out/krl_sfu_table.sv" "$rtl/krl_sfu_table.sv"
 build() {
   local top=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -O2 -j 4 -CFLAGS -O1 \
+  verilator --binary --timing --assert -Wno-fatal -O2 -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -CFLAGS -O1 \
     -Mdir "$out/$top" --top-module "$top" -o "$top" "$@" >"$out/$top.build.log" 2>&1 ||
-    { cat "$out/$top.build.log"; exit 1; }
+    { cat "$out/$top.build.log"; echo "FAIL build"; exit 1; }
 }
 
 build tb_krl_sfu "$rtl/krl_pkg.sv" "$rtl/krl_sfu_table.sv" "$rtl/krl_sfu_lane.sv" \
@@ -30,7 +30,8 @@ wait $cone_build
 
 status=0
 for top in tb_krl_cone_update tb_krl_sfu; do
-  "$out/$top/$top" +verilator+rand+reset+2 +verilator+seed+"$seed" 2>&1 | tee "$out/$top.log" || true
+  "$out/$top/$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/$top.dat" 2>&1 | tee "$out/$top.log" || true
   if ! grep -q "^PASS $top" "$out/$top.log"; then
     echo "$top: FAILED"
     status=1

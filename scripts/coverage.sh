@@ -1,0 +1,200 @@
+#!/usr/bin/env bash
+# Line, branch and cover-point coverage of the shipped RTL, merged over the unit tests and the
+# top-level tests of the default and minimal builds
+set -uo pipefail
+out=${1:-build/coverage}
+data=${2:-build/test}
+exclusions=dv/coverage_exclusions.tsv
+goal=90
+mkdir -p "$out"
+export COVERAGE_FLAGS="--coverage-line --coverage-user dv/coverage.vlt"
+
+# Every instrumented unit and every top-level test must leave data newer than the sources
+expected() {
+  for unit in dv/unit/*/; do
+    unit=$(basename "$unit")
+    [ "$unit" = ref_model ] && continue
+    echo "$data/unit/$unit"
+  done
+  for build in default min; do
+    grep -vE '^\s*(#|$)' dv/tests.list | awk -v dir="$data/tb_$build/coverage" '{ print dir "/" $1 ".dat" }'
+  done
+}
+
+stale() {
+  local item newest
+  newest=$(find rtl dv Makefile scripts -type f -newer "$1" -print -quit 2>/dev/null)
+  [ -n "$newest" ]
+}
+
+check_data() {
+  local item dat missing=0
+  while read -r item; do
+    if [ -d "$item" ]; then
+      dat=$(find "$item" -name '*.dat' ! -name '*__verFiles.dat' | head -1)
+    else
+      dat=$item
+    fi
+    if [ -z "$dat" ] || [ ! -f "$dat" ] || stale "$dat"; then
+      echo "coverage: missing or stale data for $item"
+      missing=1
+    fi
+  done < <(expected)
+  return $missing
+}
+
+if ! check_data >"$out/data_check.txt"; then
+  head -5 "$out/data_check.txt"
+  echo "coverage: running the instrumented tests"
+  export BUILD_JOBS=2 TEST_JOBS=2
+  UNIT_JOBS=$(($(nproc) / 4 > 1 ? $(nproc) / 4 : 1)) dv/run_units.sh "$data/unit" >"$out/units.txt" 2>&1 &
+  dv/run_tests.sh "$data/tb_default" >"$out/tests_default.txt" 2>&1 &
+  KRL_CFG=KrlCfgMin dv/run_tests.sh "$data/tb_min" >"$out/tests_min.txt" 2>&1 &
+  wait
+  if ! check_data >"$out/data_check.txt"; then
+    cat "$out/data_check.txt"
+    echo "coverage: FAILED (data missing after the run)"
+    exit 1
+  fi
+fi
+
+# Merge every test's data
+mapfile -t files < <(find "$data/unit" "$data/tb_default/coverage" "$data/tb_min/coverage" -name '*.dat' ! -name '*__verFiles.dat')
+if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log" 2>&1; then
+  cat "$out/merge.log"
+  echo "coverage: FAILED (verilator_coverage could not merge the data)"
+  exit 1
+fi
+
+# Count per RTL file, after the exclusions
+awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f | tr '\n' ' ')" '
+  function glob(pattern) {
+    gsub(/\./, "\\.", pattern)
+    gsub(/\*/, "[^/]*", pattern)
+    return "^" pattern "$"
+  }
+  function source_line(file, line,    text, i) {
+    if (!(file in loaded)) {
+      loaded[file] = 1
+      i = 0
+      while ((getline text < file) > 0) lines[file, ++i] = text
+      close(file)
+    }
+    return lines[file, line]
+  }
+  function excluded(file, line,    i, range) {
+    for (i = 1; i <= rules; i++) {
+      if (file !~ rule_file[i]) continue
+      range = rule_lines[i]
+      if (range == "*") { used[i] = 1; return 1 }
+      if (range ~ /^\/.*\/$/) {
+        if (source_line(file, line) ~ substr(range, 2, length(range) - 2)) { used[i] = 1; return 1 }
+        continue
+      }
+      split(range, bounds, "-")
+      if (!(2 in bounds)) bounds[2] = bounds[1]
+      if (line >= bounds[1] + 0 && line <= bounds[2] + 0) { used[i] = 1; return 1 }
+    }
+    return 0
+  }
+
+  # Exclusions: file glob, line, line range, /pattern/ or *, and a reason
+  FILENAME == ARGV[1] {
+    if ($0 ~ /^#/ || $0 ~ /^[ \t]*$/ || $1 == "file") next
+    split($0, column, "\t")
+    if (column[3] == "") { print "coverage: exclusion without a reason: " $0; bad = 1; next }
+    rules++
+    rule_text[rules] = $0
+    rule_file[rules] = glob(column[1])
+    rule_lines[rules] = column[2]
+    next
+  }
+
+  /^# SystemC::Coverage-3$/ { next }
+  !/^C \047.*\047 [0-9]+$/ { print "coverage: unparsed line " FNR " of the merged data: " $0; bad = 1; next }
+  {
+    count = $NF
+    body = substr($0, 4, length($0) - length(count) - 5)
+    delete key
+    fields = split(body, pairs, "\001")
+    for (i = 2; i <= fields; i++) {
+      split(pairs[i], pair, "\002")
+      key[pair[1]] = pair[2]
+    }
+    if (!("f" in key) || !("l" in key) || !("t" in key)) { print "coverage: point without file, line or type: " $0; bad = 1; next }
+    file = key["f"]; line = key["l"] + 0; type = key["t"]; comment = key["o"]
+    if (excluded(file, line)) next
+
+    if (type == "user") {
+      point = file ":" line ":" key["n"]
+      cover[point] += count
+      next
+    }
+    if (file !~ /^rtl\//) next
+    if (type != "line" && type != "branch") { print "coverage: unknown point type " type ": " $0; bad = 1; next }
+    seen[file] = 1
+
+    # A line counts when any point on it is hit. Branches are the arms of if, else, case and ?:
+    line_count[file, line] += count
+    if (comment != "block") {
+      arm = file SUBSEP line SUBSEP key["n"] SUBSEP comment
+      arm_count[arm] += count
+      arm_file[arm] = file
+    }
+  }
+
+  END {
+    for (id in line_count) {
+      split(id, part, SUBSEP)
+      lines_total[part[1]]++
+      if (line_count[id] > 0) lines_hit[part[1]]++
+      else uncovered[part[1] ":" part[2] " line"] = 1
+    }
+    for (arm in arm_count) {
+      file = arm_file[arm]
+      arms_total[file]++
+      if (arm_count[arm] > 0) arms_hit[file]++
+      else {
+        split(arm, part, SUBSEP)
+        uncovered[file ":" part[2] " " part[4]] = 1
+      }
+    }
+
+    printf "%-34s %7s %7s %9s %7s  %s\n", "RTL file", "lines", "line %", "branches", "branch %", "verdict"
+    count = split(shipped, names, " ")
+    for (i = 1; i <= count; i++) {
+      file = names[i]
+      if (!(file in seen)) {
+        if (excluded(file, 0)) { printf "%-34s %39s  excluded\n", file, ""; continue }
+        printf "%-34s %39s  FAIL, no coverage data\n", file, ""
+        failed++
+        continue
+      }
+      line_pct = lines_total[file] ? 100 * lines_hit[file] / lines_total[file] : 100
+      arm_pct = arms_total[file] ? 100 * arms_hit[file] / arms_total[file] : 100
+      verdict = (line_pct >= goal && arm_pct >= goal) ? "pass" : "FAIL, below " goal "%"
+      if (verdict != "pass") failed++
+      printf "%-34s %7d %6.1f%% %9d %7.1f%%  %s\n", file, lines_total[file], line_pct, arms_total[file], arm_pct, verdict
+      all_lines += lines_total[file]; all_lines_hit += lines_hit[file]
+      all_arms += arms_total[file]; all_arms_hit += arms_hit[file]
+    }
+    printf "%-34s %7d %6.1f%% %9d %7.1f%%\n", "all", all_lines, all_lines ? 100 * all_lines_hit / all_lines : 0, all_arms, all_arms ? 100 * all_arms_hit / all_arms : 0
+
+    points = 0
+    for (point in cover) {
+      points++
+      if (cover[point] == 0) { print "cover point never hit: " point; never++ }
+    }
+    printf "cover points: %d, %d never hit\n", points, never
+    for (i = 1; i <= rules; i++) if (!used[i]) print "coverage: exclusion matched nothing: " rule_text[i]
+    for (item in uncovered) print item > (out "/uncovered.txt")
+
+    if (bad || failed || never) exit 1
+  }
+' "$exclusions" "$out/merged.dat" | tee "$out/report.txt"
+status=${PIPESTATUS[0]}
+if [ "$status" -ne 0 ]; then
+  echo "coverage: FAILED (${SECONDS}s)"
+  exit 1
+fi
+echo "coverage: passed (${SECONDS}s)"
