@@ -18,6 +18,10 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # every test again
 export COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
 
+# Each build sets its own job count, so a parallel make must not hand its job slots down to
+# Verilator's make, which would then compile with them alone
+unexport MAKEFLAGS
+
 .PHONY: ci lint elab test coverage formal unit tb mutants synth clean
 
 # Lint and elaboration run beside the test builds

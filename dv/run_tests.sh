@@ -18,10 +18,12 @@ cd "$root" || exit 1
 echo "build: verilator into $build/obj_dir"
 config_define=()
 [ -n "${KRL_CFG:-}" ] && config_define=("-DKRL_CFG=$KRL_CFG")
+cover_files=()
+[ -f dv/cover/krl_cover.f ] && cover_files=(-f dv/cover/krl_cover.f)
 if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --top-module krl_tb -Mdir "$build/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -MAKEFLAGS "-f $root/dv/tb_opt.mk" \
-    -Irtl -Idv/tb -f rtl/krl.f \
+    -Irtl -Idv/tb -f rtl/krl.f "${cover_files[@]}" \
     dv/tb/krl_tb_pkg.sv dv/tb/krl_axi_mem.sv dv/tb/krl_axi_check.sv dv/tb/krl_tb.sv \
     >"$build/build.log" 2>&1; then
   tail -40 "$build/build.log"

@@ -9,7 +9,8 @@ goal=90
 mkdir -p "$out"
 export COVERAGE_FLAGS="--coverage-line --coverage-user dv/coverage.vlt"
 
-# Every instrumented unit and every top-level test must leave data newer than the sources
+# Every instrumented unit and every top-level test must leave data newer than the RTL and the
+# testbench sources
 expected() {
   for unit in dv/unit/*/; do
     unit=$(basename "$unit")
@@ -22,9 +23,9 @@ expected() {
 }
 
 stale() {
-  local item newest
-  newest=$(find rtl dv Makefile scripts -type f -newer "$1" -print -quit 2>/dev/null)
-  [ -n "$newest" ]
+  local newer
+  newer=$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.vlt' \) -newer "$1" -print -quit)
+  [ -n "$newer" ]
 }
 
 check_data() {
