@@ -7,7 +7,8 @@ mkdir -p "$out"
 
 # Two compile jobs per build, and the units beside as many top-level builds as leave two
 # jobs per core pair. The default and minimal builds run every test, the others the latency
-# test only.
+# test only. Coverage counts the default and minimal builds alone, so the others are built
+# without instrumentation, which slows the compile of a top-level model severalfold.
 cores=$(nproc)
 lanes=$((cores / 2 - 1 > 1 ? cores / 2 - 1 : 1))
 export BUILD_JOBS=2 TEST_JOBS=2
@@ -20,7 +21,11 @@ units_pid=$!
 } | xargs -P "$lanes" -L 1 bash -c '
   name=$1 config=$2 tests=$3
   [ "$config" = - ] && config=
-  [ "$tests" = all ] && tests=
+  if [ "$tests" = all ]; then
+    tests=
+  else
+    COVERAGE_FLAGS=
+  fi
   KRL_CFG=$config dv/run_tests.sh "$0/tb_$name" $tests >"$0/tests_$name.txt" 2>&1' "$out"
 wait "$units_pid"
 
