@@ -1,11 +1,33 @@
 # Krump-LOD build and check targets
 
-BUILD   ?= build
+BUILD ?= build
+SHELL := bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test unit tb mutants formal synth pnr gls clean
+# Verilator objects go through ccache. Paths under the repository are hashed relative to the
+# working folder, so the mutants' copies of the tree hit the entries of the first build.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-ci: lint elab test mutants
+# The test builds are instrumented, so that make coverage reads their data instead of running
+# every test again
+export COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+
+# Each build sets its own job count, so a parallel make must not hand its job slots down to
+# Verilator's make, which would then compile with them alone
+unexport MAKEFLAGS
+
+.PHONY: ci lint elab test coverage formal unit tb mutants synth pnr gls clean
+
+# Lint and elaboration run beside the test builds
+ci:
+	LINT_JOBS=2 ELAB_JOBS=2 $(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
+	$(MAKE) --no-print-directory mutants
 
 lint:
 	scripts/lint.sh $(BUILD)/lint
@@ -16,14 +38,18 @@ elab:
 test:
 	scripts/test.sh $(BUILD)/test
 
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage $(BUILD)/test
+
 unit:
 	dv/run_units.sh $(BUILD)/unit
 
 tb:
 	dv/run_tests.sh $(BUILD)/tb
 
+# MUTANTS picks rows by id, e.g. make mutants MUTANTS="M01 M20"
 mutants:
-	python3 scripts/run_mutants.py $(BUILD)/mutants
+	python3 scripts/run_mutants.py $(BUILD)/mutants $(MUTANTS)
 
 formal:
 	formal/run.sh $(BUILD)/formal
