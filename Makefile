@@ -24,10 +24,10 @@ unexport MAKEFLAGS
 
 .PHONY: ci lint elab test coverage formal unit tb mutants synth pnr gls clean
 
-# Lint and elaboration run beside the test builds
+# Lint and elaboration run beside the test builds, and coverage reads the test builds' data
 ci:
 	LINT_JOBS=2 ELAB_JOBS=2 $(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory coverage formal mutants
 
 lint:
 	scripts/lint.sh $(BUILD)/lint
