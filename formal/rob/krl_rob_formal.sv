@@ -151,8 +151,13 @@ module krl_rob_formal
   assert property (@(posedge clk_i) !rst_ni || !rsp_valid || seq_done_q[rsp_warp][returned_q[rsp_warp]]);
   rsp_result_a :
   assert property (@(posedge clk_i) !rst_ni || !rsp_valid || rsp.lod == LodW'({rsp_warp, rsp.lane[SeqW-1:0]}));
+  // The pick frees the tag, and it may come in the cycle the result is written.
+  logic free_finished;
+
+  assign free_finished = finished_q[free_tag] || (res_valid_i && res_tag_i == free_tag);
+
   free_finished_a :
-  assert property (@(posedge clk_i) !rst_ni || !free_valid || (owned_q[free_tag] && finished_q[free_tag]));
+  assert property (@(posedge clk_i) !rst_ni || !free_valid || (owned_q[free_tag] && free_finished));
 
   // Every finished hit leaves: the oldest finished hit of a warp waits a bounded time while the
   // texture unit is ready

@@ -18,7 +18,8 @@ module krl_tag_alloc_formal
   logic [TagW-1:0] tag;
 
   krl_tag_alloc #(
-      .NumTags(NumTags)
+      .NumTags(NumTags),
+      .NumIds (Cfg.num_attr_ids)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

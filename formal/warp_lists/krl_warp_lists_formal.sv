@@ -116,9 +116,14 @@ module krl_warp_lists_formal
     !res_valid_i || (listed_q[res_tag_i] && !finished_q[res_tag_i]));
 
   // Per-warp order and exactly once
+  // A head may be picked in the cycle its result arrives, so the result port counts as finished.
+  logic pick_finished;
+
+  assign pick_finished = finished_q[pick_tag] || (res_valid_i && res_tag_i == pick_tag);
+
   pick_listed_a :
   assert property (@(posedge clk_i) !rst_ni || !pick_valid ||
-    (listed_q[pick_tag] && finished_q[pick_tag] && tag_warp_q[pick_tag] == picked_warp));
+    (listed_q[pick_tag] && pick_finished && tag_warp_q[pick_tag] == picked_warp));
   pick_warp_a :
   assert property (@(posedge clk_i) !rst_ni || !pick_valid || 32'(pick_warp) < NumWarps);
   pick_order_a :
