@@ -184,5 +184,7 @@ module krl_rob_formal
   // Reachability
   all_tags_c :
   cover property (@(posedge clk_i) rst_ni && owned_q == '1 && pop);
+  result_cycle_free_c :
+  cover property (@(posedge clk_i) rst_ni && free_valid && res_valid_i && res_tag_i == free_tag);
 
 endmodule

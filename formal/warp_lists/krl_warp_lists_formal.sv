@@ -167,5 +167,7 @@ module krl_warp_lists_formal
   // Reachability
   many_listed_c :
   cover property (@(posedge clk_i) rst_ni && $countones(listed_q) >= 6 && pick_valid);
+  result_cycle_pick_c :
+  cover property (@(posedge clk_i) rst_ni && pick_valid && res_valid_i && res_tag_i == pick_tag);
 
 endmodule
