@@ -5,7 +5,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix now in the design, and the test or run that covers it.
-Rows 15 to 17 come from a second reading of the plan. Where the covering test
+Rows 15 to 17 come from a second reading of the plan, and rows 18 and 19
+from a reading of the RTL. Where the covering test
 is not in the suite yet, the row says so.
 
 .. list-table::
@@ -149,3 +150,25 @@ is not in the suite yet, the row says so.
      - medium
      - Such an entry is marked stale with every other entry.
      - Descriptor cache unit test (base write in the allocation cycle).
+   * - 18
+     - Five port readies (hit, lookup, both RREADYs, query and PREADY) were
+       formed from ``rst_ni`` through logic. A glitch on the reset net reached
+       the ports as a protocol glitch, and ``pready_o`` had no timed path once
+       the reset was a false path.
+     - medium
+     - Each ready comes from a flop that reset clears and the first clock
+       after reset sets, so every ready is low in the first cycle after reset.
+       The interface specification states the first cycles.
+     - Top-level tests ``reset``, ``query_reset``, ``reset_fill`` and
+       ``reset_apb``, and the reset rule checked at every release of reset in
+       every top-level test. Unit tests of the six units that own a ready.
+   * - 19
+     - The cone table row was 535 bits in every build, so a build without the
+       curvature term or the anisotropic footprint stored constant-zero
+       columns in register-file macros.
+     - low
+     - The cone table, record buffer and result rows hold only the field
+       groups of the build's features. The minimal build places 9 register
+       files instead of 16.
+     - Lint and elaboration of all eight builds, and every top-level test of
+       the minimal build.

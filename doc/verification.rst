@@ -585,7 +585,7 @@ reaches its interesting states, so that the constraints are not vacuous.
      - Full proof (k-induction, depth 8)
    * - Warp lists
      - Picks follow per-warp append order, each appended tag is picked once
-       and only after its result, and a finished oldest tag is picked within
+       and no earlier than the cycle its result arrives, and a finished oldest tag is picked within
        one cycle while picks are enabled.
      - Bounded, depth 9
    * - Reorder buffer
@@ -616,4 +616,6 @@ Deliberate test bugs
 and runs the row's test, which must fail. The rows are one-line faults drawn
 by ``scripts/draw_mutants.py`` with ``shuf`` over the units' lines, each with
 an operator from a fixed list. They are deliberate test bugs and never touch
-the product. Rows are only ever added.
+the product. Rows are only added, and a row leaves the table only when its
+line is gone or it no longer builds. M03 left when the attribute read moved
+into the accept cycle, and M31 was drawn in its place with the same script.
