@@ -172,13 +172,17 @@ time of an instrumented build. Every cover point must be hit at least once.
 Exclusions
 ----------
 
-``dv/coverage_exclusions.tsv`` lists the lines that no shipped build can
-reach, each with its reason. Where possible a line is named by a pattern on
-its source text, so the entry follows later edits. There are three kinds:
+``dv/coverage_exclusions.tsv`` lists the code that is not counted, each
+entry with its reason. Where possible a line is named by a pattern on its
+source text, so the entry follows later edits. There are four kinds:
 
-* constant functions that size pipelines and carry-save trees at elaboration
-  (``slot_for``, ``max_of``, ``rows_after`` and ``csa_levels``), which never
-  run in simulation,
+* files with no procedural code, which carry no coverage points at all
+  (``krl_pkg``, whose functions are called from continuous assignments, the
+  ``krl_ram_1r1w`` wrapper, the structural ``krl_sfu``, and the simulation
+  models of the register-file macros),
+* constant functions that size carry-save trees and pipelines at elaboration
+  (``max_of``, ``rows_after`` and ``csa_levels``), which never run in
+  simulation,
 * the padding arm of ``krl_lowest_set``, which only a width that is not a
   power of two can take,
 * the implicit ``else`` of an assertion-only counter in ``krl_warp_lists``,
@@ -187,73 +191,176 @@ its source text, so the entry follows later edits. There are three kinds:
 Results
 -------
 
-The figures below were measured on instrumented builds of the top-level
-testbench (``dv/run_tests.sh`` with ``--coverage-line --coverage-user`` added)
-over every test of ``dv/tests.list`` in the default and the minimal build.
-``make coverage`` had not landed when they were taken, and the unit
-testbenches were not instrumented, so they count the top-level tests only.
-"Before" is the test list without the ``cover`` test and without exclusions,
-and "after" has both.
+The figures below come from ``make coverage`` over the data of ``make test``
+(every unit testbench and every top-level test of the default and minimal
+builds) in one run of ``.ci/run`` in a fresh clone. Lines and branches are
+counted per RTL file, after the exclusions. Over all files, 100% of 934
+lines and 99.2% of 906 branches were covered.
 
-.. list-table:: Line and branch coverage per unit
+.. list-table:: Line and branch coverage per RTL file (``make coverage``)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 40 15 15 15 15
 
-   * - Unit
-     - Lines, before
-     - Branches, before
-     - Lines, after
-     - Branches, after
-   * - Intake and cone table
-     - 100.0% (41 of 41)
-     - 100.0% (36 of 36)
-     - 100.0% (41 of 41)
-     - 100.0% (36 of 36)
-   * - Attribute fetch
-     - 100.0% (27 of 27)
-     - 100.0% (33 of 33)
-     - 100.0% (27 of 27)
-     - 100.0% (33 of 33)
-   * - Descriptor cache
-     - 100.0% (53 of 53)
-     - 100.0% (55 of 55)
-     - 100.0% (53 of 53)
-     - 100.0% (55 of 55)
-   * - Triangle geometry
-     - 96.7% (178 of 184)
-     - 94.5% (154 of 163)
-     - 100.0% (178 of 178)
-     - 96.3% (155 of 161)
-   * - Special-function unit
-     - 100.0% (292 of 292)
-     - 100.0% (292 of 292)
-     - 100.0% (292 of 292)
-     - 100.0% (292 of 292)
-   * - Geometry-LOD gate
-     - 100.0% (33 of 33)
-     - 100.0% (27 of 27)
-     - 100.0% (33 of 33)
-     - 100.0% (27 of 27)
-   * - Cone update and response
-     - 100.0% (107 of 107)
-     - 99.2% (119 of 120)
-     - 100.0% (106 of 106)
-     - 100.0% (118 of 118)
-   * - Register block
-     - 100.0% (79 of 79)
-     - 100.0% (78 of 78)
-     - 100.0% (79 of 79)
-     - 100.0% (78 of 78)
-   * - Shared primitives
-     - 95.8% (92 of 96)
-     - 98.7% (75 of 76)
-     - 100.0% (91 of 91)
-     - 100.0% (74 of 74)
-   * - Top
-     - 100.0% (3 of 3)
-     - 100.0% (2 of 2)
-     - 100.0% (3 of 3)
-     - 100.0% (2 of 2)
+   * - File
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - ``rtl/krl_pkg.sv``
+     - excluded
+     -
+     -
+     -
+   * - ``rtl/macros/fakeregfile_128x64.sv``
+     - excluded
+     -
+     -
+     -
+   * - ``rtl/macros/fakeregfile_64x64.sv``
+     - excluded
+     -
+     -
+     -
+   * - ``rtl/krl_ram_1r1w.sv``
+     - excluded
+     -
+     -
+     -
+   * - ``rtl/krl_ram_1r1w_mask.sv``
+     - 10
+     - 100.0%
+     - 8
+     - 100.0%
+   * - ``rtl/krl_fifo.sv``
+     - 10
+     - 100.0%
+     - 15
+     - 100.0%
+   * - ``rtl/krl_lowest_set.sv``
+     - 4
+     - 100.0%
+     - 2
+     - 100.0%
+   * - ``rtl/krl_rr_pick.sv``
+     - 3
+     - 100.0%
+     - 2
+     - 100.0%
+   * - ``rtl/krl_screen.sv``
+     - 14
+     - 100.0%
+     - 6
+     - 100.0%
+   * - ``rtl/krl_tag_alloc.sv``
+     - 17
+     - 100.0%
+     - 18
+     - 100.0%
+   * - ``rtl/krl_dispatch.sv``
+     - 9
+     - 100.0%
+     - 10
+     - 90.0%
+   * - ``rtl/krl_intake.sv``
+     - 15
+     - 100.0%
+     - 16
+     - 100.0%
+   * - ``rtl/krl_attr_fetch.sv``
+     - 35
+     - 100.0%
+     - 41
+     - 100.0%
+   * - ``rtl/krl_desc_cache.sv``
+     - 58
+     - 100.0%
+     - 57
+     - 100.0%
+   * - ``rtl/krl_fp_lzc.sv``
+     - 8
+     - 100.0%
+     - 4
+     - 100.0%
+   * - ``rtl/krl_fp_two_diff.sv``
+     - 19
+     - 100.0%
+     - 17
+     - 100.0%
+   * - ``rtl/krl_fp_sop.sv``
+     - 29
+     - 100.0%
+     - 18
+     - 100.0%
+   * - ``rtl/krl_geom_pos.sv``
+     - 59
+     - 100.0%
+     - 57
+     - 98.2%
+   * - ``rtl/krl_oct_decode.sv``
+     - 10
+     - 100.0%
+     - 12
+     - 91.7%
+   * - ``rtl/krl_curvature.sv``
+     - 49
+     - 100.0%
+     - 40
+     - 95.0%
+   * - ``rtl/krl_major_axis.sv``
+     - 26
+     - 100.0%
+     - 29
+     - 93.1%
+   * - ``rtl/krl_geom_attr.sv``
+     - 32
+     - 100.0%
+     - 23
+     - 100.0%
+   * - ``rtl/krl_sfu_table.sv``
+     - 257
+     - 100.0%
+     - 256
+     - 100.0%
+   * - ``rtl/krl_sfu_lane.sv``
+     - 35
+     - 100.0%
+     - 36
+     - 100.0%
+   * - ``rtl/krl_sfu.sv``
+     - excluded
+     -
+     -
+     -
+   * - ``rtl/krl_lod_gate.sv``
+     - 35
+     - 100.0%
+     - 29
+     - 100.0%
+   * - ``rtl/krl_cone_update.sv``
+     - 52
+     - 100.0%
+     - 58
+     - 100.0%
+   * - ``rtl/krl_warp_lists.sv``
+     - 47
+     - 100.0%
+     - 50
+     - 100.0%
+   * - ``rtl/krl_rob.sv``
+     - 17
+     - 100.0%
+     - 20
+     - 100.0%
+   * - ``rtl/krl_regs.sv``
+     - 81
+     - 100.0%
+     - 80
+     - 100.0%
+   * - ``rtl/krl_top.sv``
+     - 3
+     - 100.0%
+     - 2
+     - 100.0%
 
 The six branches left open are in the triangle geometry: the zero input of
 ``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``, the
@@ -266,8 +373,10 @@ calls of ``magnitude`` against 3,304,696 ``else`` arms, the eight others
 being the -32768 codes of the ``cover`` test). We leave them in the figures
 rather than exclude reachable lines.
 
-Each count below is the sum over both builds. The tests named are those with
-the most hits.
+The counts below were taken on instrumented top-level builds of the default
+and minimal configurations before ``make coverage`` existed, and are the sum
+over both builds. The tests named are those with the most hits. ``make
+coverage`` checks on every run that each point is hit at least once.
 
 .. list-table:: Cover points
    :header-rows: 1
