@@ -53,7 +53,8 @@ module krl_rob
   logic        [  WarpW-1:0] read_warp_q;
   logic        [ResultW-1:0] result_rd;
   logic                      bypass_q;
-  krl_result_t               res_hold_q;
+  logic        [ResultW-1:0] res_row;
+  logic        [ResultW-1:0] res_hold_q;
   logic        [  LaneW-1:0] lane_rd;
   krl_result_t               result;
   hit_rsp_t                  rsp_in;
@@ -81,6 +82,8 @@ module krl_rob
   );
 
   // Result and lane rows, the result holding the fields of this build only
+  assign res_row = ResultW'(result_row_pack(Cfg, res_i));
+
   if (ResultRowMaxW != $bits(krl_result_t)) begin : gen_bad_result_row
     $error("krl_rob: the result field groups do not cover the result");
   end
@@ -93,7 +96,7 @@ module krl_rob
       .rst_ni   (rst_ni),
       .wr_en_i  (res_valid_i),
       .wr_addr_i(res_tag_i),
-      .wr_data_i(ResultW'(result_row_pack(Cfg, res_i))),
+      .wr_data_i(res_row),
       .rd_en_i  (pick_valid),
       .rd_addr_i(pick_tag),
       .rd_data_o(result_rd)
@@ -133,8 +136,7 @@ module krl_rob
 
   // Result bypass
   // A head can be picked in the cycle its result is written, when the RAM
-  // still returns the old row, so we keep the written result for the read
-  // stage.
+  // still returns the old row, so we keep the written row for the read stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bypass_q <= 1'b0;
@@ -145,12 +147,12 @@ module krl_rob
 
   always_ff @(posedge clk_i) begin
     if (res_valid_i) begin
-      res_hold_q <= res_i;
+      res_hold_q <= res_row;
     end
   end
 
   // Response assembly
-  assign result = bypass_q ? res_hold_q : result_row_unpack(Cfg, ResultRowMaxW'(result_rd));
+  assign result = result_row_unpack(Cfg, ResultRowMaxW'(bypass_q ? res_hold_q : result_rd));
 
   always_comb begin
     rsp_in           = '0;
