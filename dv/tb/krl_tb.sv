@@ -229,6 +229,8 @@ module krl_tb
 
   `include "krl_tb_protocol.svh"
   `include "krl_tb_drivers.svh"
+  `include "krl_tb_latency.svh"
+  `include "krl_tb_tag_order.svh"
   `include "krl_tb_tests.svh"
   `include "krl_query_agent.svh"
   `include "krl_tb_tests_query.svh"

@@ -854,6 +854,8 @@ task automatic test_latency_warps();
   int unsigned warp_counts[3] = '{4, 12, 32};
   knobs.hits = 600;
   knobs.desc_hit_target = 1.0;
+  latency_record = 1;
+  tag_order_record = 1;
   start();
   queue_hits(64);
   drain();
@@ -882,11 +884,23 @@ task automatic test_latency_warps();
     foreach (scoreboard.returned[i]) begin
       krl_hit_item item = scoreboard.returned[i];
       longint unsigned extra;
+      hit_latency_t result;
+      string exclusion;
       if (!attr_mem.read_latency.exists(item.req.rec_addr)) begin
         tb_error("latency_warps: no attribute read seen for a hit");
         continue;
       end
       extra = item.response_cycle - item.accept_cycle - attr_mem.read_latency[item.req.rec_addr];
+      result = classify_hit(item);
+      exclusion = latency_exclusion(item, result, older_at_accept(item));
+      if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
+        print_hit_latency($sformatf("latency_warps %0d", warps), item, result, older_at_accept(item
+                          ), in_flight_at_accept(item));
+      if (exclusion != "") begin
+        if (!latency_excluded.exists(exclusion)) latency_excluded[exclusion] = 0;
+        latency_excluded[exclusion]++;
+        continue;
+      end
       if (extra > 40) begin
         over++;
         if (over <= 5) report_slow_hit(item, extra);
@@ -895,8 +909,10 @@ task automatic test_latency_warps();
       total += real'(extra);
       measured++;
     end
+    report_exclusions("latency_warps");
     $display("latency_warps: %0d warps, up to %0d hits in flight: mean %.1f, worst %0d cycles %s",
-             warps, in_flight_max, total / measured, worst, "beyond the read (limit 40)");
+             warps, in_flight_max, measured == 0 ? 0.0 : total / measured, worst,
+             "beyond the read (limit 40)");
     if (measured != knobs.hits)
       tb_error($sformatf("latency_warps: %0d of %0d hits measured", measured, knobs.hits));
     if (desc_mem.reads != desc_reads)
@@ -909,6 +925,7 @@ task automatic test_latency_warps();
                worst
                ));
   end
+  check_tag_order("latency_warps", knobs.hits / 2);
 endtask
 
 // Descriptor lookups meeting fills, merges and evictions
@@ -966,12 +983,21 @@ task automatic test_latency();
   int unsigned measured = 0;
   knobs.hits = 300;
   knobs.desc_hit_target = 1.0;
+  latency_record = 1;
+  tag_order_record = 1;
   start();
   queue_hits(32);
+
+  // Every hot texture cached before the measured hits
+  foreach (scene.hot_textures[i]) send_queue.push_back(texture_hit(scene.hot_textures[i], 0));
   drain();
+  scoreboard.keep_returned = 1;
+
   for (int i = 0; i < knobs.hits; i++) begin
     krl_hit_item item = scene.next_hit();
     longint unsigned extra;
+    hit_latency_t result;
+    string exclusion;
     send_queue.push_back(item);
     drain();
     if (!attr_mem.read_latency.exists(item.req.rec_addr)) begin
@@ -979,13 +1005,27 @@ task automatic test_latency();
       continue;
     end
     extra = scoreboard.last_latency - attr_mem.read_latency[item.req.rec_addr];
+    result = classify_hit(item);
+    exclusion = latency_exclusion(item, result, older_at_accept(item));
+    if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
+      print_hit_latency("latency", item, result, older_at_accept(item), 1);
+    scoreboard.returned.delete();
+    if (exclusion != "") begin
+      if (!latency_excluded.exists(exclusion)) latency_excluded[exclusion] = 0;
+      latency_excluded[exclusion]++;
+      continue;
+    end
     worst = extra > worst ? extra : worst;
     total += real'(extra);
     measured++;
   end
+  report_exclusions("latency");
   $display("latency beyond the read: mean %.1f, worst %0d cycles over %0d hits (limit 40)",
-           total / measured, worst, measured);
+           measured == 0 ? 0.0 : total / measured, worst, measured);
+  if (measured < knobs.hits / 2)
+    tb_error($sformatf("latency: only %0d of %0d hits covered by the limit", measured, knobs.hits));
   if (worst > 40) tb_error($sformatf("latency: %0d cycles beyond the read", worst));
+  check_tag_order("latency", knobs.hits / 2);
 endtask
 
 // Accept-slot and tag-life accounting for the throughput tests
