@@ -10,8 +10,8 @@ typedef struct {
   bit done;
 } port_read_t;
 
-// The latency tests always record. Other tests record with +latency_trace=1, and
-// +latency_trace=2 also prints every measured hit.
+// Set by the latency tests. With +latency_trace=1 they print every hit over the limit or left
+// out of it, and with +latency_trace=2 every measured hit.
 bit latency_record = 0;
 int unsigned latency_trace = 0;
 
@@ -26,7 +26,7 @@ initial void'($value$plusargs("latency_trace=%d", latency_trace));
 
 // Sampled at the edge, like the traversal model
 always @(posedge clk) begin
-  if (rst_n && (latency_record || latency_trace != 0)) begin
+  if (rst_n && latency_record) begin
     if (attr_arvalid && attr_arready) begin
       port_read_t read;
       read.ar_cycle = cycle;
@@ -82,15 +82,6 @@ always @(posedge clk) begin
     if (hit_rsp_valid && !hit_rsp_ready) rsp_waiting_cycles.push_back(cycle);
   end
 end
-
-task automatic latency_monitor_clear();
-  attr_reads.delete();
-  desc_reads.delete();
-  attr_by_id.delete();
-  desc_by_id.delete();
-  rsp_not_ready_cycles.delete();
-  rsp_waiting_cycles.delete();
-endtask
 
 function automatic int unsigned cycles_within(ref longint unsigned cycles[$],
                                               longint unsigned first, longint unsigned last);
@@ -258,6 +249,11 @@ endfunction
 
 // Hits left out of a latency figure, by reason
 int unsigned latency_excluded[string];
+
+function automatic void note_exclusion(string reason);
+  if (!latency_excluded.exists(reason)) latency_excluded[reason] = 0;
+  latency_excluded[reason]++;
+endfunction
 
 function automatic void report_exclusions(string test);
   foreach (latency_excluded[reason])

@@ -885,6 +885,7 @@ task automatic test_latency_warps();
       krl_hit_item item = scoreboard.returned[i];
       longint unsigned extra;
       hit_latency_t result;
+      int unsigned ahead;
       string exclusion;
       if (!attr_mem.read_latency.exists(item.req.rec_addr)) begin
         tb_error("latency_warps: no attribute read seen for a hit");
@@ -892,13 +893,13 @@ task automatic test_latency_warps();
       end
       extra = item.response_cycle - item.accept_cycle - attr_mem.read_latency[item.req.rec_addr];
       result = classify_hit(item);
-      exclusion = latency_exclusion(item, result, older_at_accept(item));
+      ahead = older_at_accept(item);
+      exclusion = latency_exclusion(item, result, ahead);
       if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
-        print_hit_latency($sformatf("latency_warps %0d", warps), item, result, older_at_accept(item
-                          ), in_flight_at_accept(item));
+        print_hit_latency($sformatf("latency_warps %0d", warps), item, result, ahead,
+                          in_flight_at_accept(item));
       if (exclusion != "") begin
-        if (!latency_excluded.exists(exclusion)) latency_excluded[exclusion] = 0;
-        latency_excluded[exclusion]++;
+        note_exclusion(exclusion);
         continue;
       end
       if (extra > 40) begin
@@ -997,6 +998,7 @@ task automatic test_latency();
     krl_hit_item item = scene.next_hit();
     longint unsigned extra;
     hit_latency_t result;
+    int unsigned ahead;
     string exclusion;
     send_queue.push_back(item);
     drain();
@@ -1006,13 +1008,13 @@ task automatic test_latency();
     end
     extra = scoreboard.last_latency - attr_mem.read_latency[item.req.rec_addr];
     result = classify_hit(item);
-    exclusion = latency_exclusion(item, result, older_at_accept(item));
+    ahead = older_at_accept(item);
+    exclusion = latency_exclusion(item, result, ahead);
     if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
-      print_hit_latency("latency", item, result, older_at_accept(item), 1);
+      print_hit_latency("latency", item, result, ahead, 1);
     scoreboard.returned.delete();
     if (exclusion != "") begin
-      if (!latency_excluded.exists(exclusion)) latency_excluded[exclusion] = 0;
-      latency_excluded[exclusion]++;
+      note_exclusion(exclusion);
       continue;
     end
     worst = extra > worst ? extra : worst;
