@@ -6,7 +6,8 @@
 // Cj = m0.qj the normal differences enter one sum of products as
 // sj Dj + sj Cj - s0 Cj + (rj / 2)(sj Cj) - (r0 / 2)(s0 Cj), which stays accurate
 // relative to the difference even for nearly equal normals. The sign of
-// s0 (m0.d) + s1 (m1.d) + s2 (m2.d) picks one of the two signed sums.
+// s0 (m0.d) + s1 (m1.d) + s2 (m2.d) is known two cycles ahead and sets the
+// signs of that sum.
 module krl_curvature
   import krl_pkg::*;
 #(
@@ -91,7 +92,11 @@ module krl_curvature
   localparam int unsigned LengthSlot = slot_for(PackCycle + 1, Newton0Cycle + 1);
   localparam int unsigned TermSlot = slot_for(Root12Cycle, SumCycle);
   localparam int unsigned ScaledCycle = Root12Cycle + SopLat;
-  localparam int unsigned FacingSlot = slot_for(ScaledCycle, Latency);
+
+  // The facing sign is held for one hit only, so the sum must start right after it.
+  if (SumCycle != ScaledCycle + 2) begin : g_bad_facing
+    $error("krl_curvature needs the facing sign two cycles before the sum");
+  end
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
@@ -464,7 +469,7 @@ module krl_curvature
   term_t term_in;
   term_t [TermSlot:0] term_q;
   fp32_t [3:0] scaled_q;
-  fp32_t [FacingSlot:0] facing_q;
+  logic facing_q;
   fp32_t residual0_q;
 
   assign term_in = '{
@@ -480,7 +485,7 @@ module krl_curvature
     end else begin
       term_q   <= {term_q[TermSlot-1:0], term_in};
       scaled_q <= {scaled_res, scaled0_q};
-      facing_q <= {facing_q[FacingSlot-1:0], facing};
+      facing_q <= !facing[Fp32W-1] && facing[Fp32W-2:0] != '0;
     end
   end
 
@@ -498,7 +503,8 @@ module krl_curvature
   fp32_t [3:0] scaled;
   fp32_t half0, half1, half2;
   fp32_t [SumTerms-1:0] sum_a, sum_b;
-  fp32_t sum_plus, sum_minus;
+  logic [SumTerms-1:0] sum_neg;
+  fp32_t sum;
 
   assign term = term_q[TermSlot];
   assign scaled = scaled_q;
@@ -534,44 +540,30 @@ module krl_curvature
     scaled[1]
   };
 
-  krl_fp_sop #(
-      .NumTerms(SumTerms),
-      .WinW    (SumWinW),
-      .Latency (SopLat)
-  ) u_plus (
-      .clk_i(clk_i),
-      .a_i  (sum_a),
-      .b_i  (sum_b),
-      .neg_i(11'b000_0101_0101),
-      .res_o(sum_plus)
-  );
-
-  krl_fp_sop #(
-      .NumTerms(SumTerms),
-      .WinW    (SumWinW),
-      .Latency (SopLat)
-  ) u_minus (
-      .clk_i(clk_i),
-      .a_i  (sum_a),
-      .b_i  (sum_b),
-      .neg_i(11'b011_1010_1010),
-      .res_o(sum_minus)
-  );
-
   // Rays that meet the side the normals face see the surface with the opposite sign.
-  late_t late_out;
-  fp32_t chosen;
-  fp32_t facing_out;
+  assign sum_neg = facing_q ? 11'b011_1010_1010 : 11'b000_0101_0101;
 
-  assign late_out   = late_q[GammaOutSlot];
-  assign facing_out = facing_q[FacingSlot];
+  krl_fp_sop #(
+      .NumTerms(SumTerms),
+      .WinW    (SumWinW),
+      .Latency (SopLat)
+  ) u_sum (
+      .clk_i(clk_i),
+      .a_i  (sum_a),
+      .b_i  (sum_b),
+      .neg_i(sum_neg),
+      .res_o(sum)
+  );
+
+  late_t late_out;
+
+  assign late_out = late_q[GammaOutSlot];
 
   always_comb begin
-    chosen = (!facing_out[Fp32W-1] && facing_out[Fp32W-2:0] != '0) ? sum_minus : sum_plus;
-    if (late_out.equal || (chosen[Fp32W-2:0] == '0 && late_out.gamma[Fp32W-2:0] == '0)) begin
+    if (late_out.equal || (sum[Fp32W-2:0] == '0 && late_out.gamma[Fp32W-2:0] == '0)) begin
       gamma_out_o = late_out.gamma;
     end else begin
-      gamma_out_o = chosen;
+      gamma_out_o = sum;
     end
   end
 
