@@ -5,13 +5,15 @@
 // form, and the sum is normalized and rounded once to nearest even. Bits that
 // fall below the window are kept as a sticky bit, so the result is correctly
 // rounded whenever at most one term loses bits; otherwise it is off by at most
-// NumTerms window units before rounding.
+// NumTerms window units before rounding. With PowerOfTwoB set, every b must be a
+// power of two, and its fraction is taken as zero so that no multiplier is built.
 module krl_fp_sop
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
     parameter int unsigned WinW = 96,
-    parameter int unsigned Latency = 6
+    parameter int unsigned Latency = 6,
+    parameter bit PowerOfTwoB = 1'b0
 ) (
     input  logic                 clk_i,
     input  fp32_t [NumTerms-1:0] a_i,
@@ -97,7 +99,7 @@ module krl_fp_sop
     for (int i = 0; i < NumTerms; i++) begin
       logic [MantW-1:0] mant_a, mant_b;
       mant_a = {1'b1, a_i[i][FracW-1:0]};
-      mant_b = {1'b1, b_i[i][FracW-1:0]};
+      mant_b = {1'b1, PowerOfTwoB ? FracW'(0) : b_i[i][FracW-1:0]};
       nonzero[i] = (a_i[i][MagW-1:FracW] != '0) && (b_i[i][MagW-1:FracW] != '0);
       part_lo[i] = PartW'(mant_a * mant_b[SplitW-1:0]);
       part_hi[i] = PartW'(mant_a * mant_b[MantW-1:SplitW]);
@@ -319,5 +321,18 @@ module krl_fp_sop
   always_ff @(posedge clk_i) begin
     res_o <= result;
   end
+
+`ifndef SYNTHESIS
+  if (PowerOfTwoB) begin : g_power_check
+    logic [NumTerms-1:0] b_fraction_set;
+
+    for (genvar i = 0; i < NumTerms; i++) begin : g_term
+      assign b_fraction_set[i] = b_i[i][FracW-1:0] != '0;
+    end
+
+    power_of_two_b_a :
+    assert property (@(posedge clk_i) b_fraction_set == '0);
+  end
+`endif
 
 endmodule

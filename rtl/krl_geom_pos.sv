@@ -335,9 +335,10 @@ module krl_geom_pos
       assign q_a    = {first.hi, first.lo, second.hi, second.lo};
 
       krl_fp_sop #(
-          .NumTerms(QTerms),
-          .WinW    (CrossWinW),
-          .Latency (SopLat)
+          .NumTerms   (QTerms),
+          .WinW       (CrossWinW),
+          .Latency    (SopLat),
+          .PowerOfTwoB(1'b1)
       ) u_q (
           .clk_i(clk_i),
           .a_i  (q_a),

@@ -205,10 +205,10 @@ module tb_krl_geom;
     return v;
   endfunction
 
-  int sop_checked[3] = '{0, 0, 0};
-  int sop_loose[3] = '{0, 0, 0};
-  int sop_not_nearest[3] = '{0, 0, 0};
-  real sop_worst_loose[3] = '{0.0, 0.0, 0.0};
+  int sop_checked[4] = '{0, 0, 0, 0};
+  int sop_loose[4] = '{0, 0, 0, 0};
+  int sop_not_nearest[4] = '{0, 0, 0, 0};
+  real sop_worst_loose[4] = '{0.0, 0.0, 0.0, 0.0};
 
   task automatic check_sop(int index, sop_vec_t v, logic [31:0] got);
     dd_t exact;
@@ -241,7 +241,10 @@ module tb_krl_geom;
   logic [1:0][31:0] sop2_a, sop2_b;
   logic [ 1:0] sop2_neg;
   logic [31:0] sop2_res;
-  sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$];
+  logic [3:0][31:0] sop4p_a, sop4p_b;
+  logic [ 3:0] sop4p_neg;
+  logic [31:0] sop4p_res;
+  sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$];
 
   krl_fp_sop #(
       .NumTerms(8),
@@ -278,6 +281,33 @@ module tb_krl_geom;
       .neg_i(sop2_neg),
       .res_o(sop2_res)
   );
+
+  // Powers of two as every b, as in q = 2 e1 - e2 from the edge pairs
+  krl_fp_sop #(
+      .NumTerms   (4),
+      .WinW       (96),
+      .Latency    (SopLat),
+      .PowerOfTwoB(1'b1)
+  ) u_sop4p (
+      .clk_i(clk),
+      .a_i  (sop4p_a),
+      .b_i  (sop4p_b),
+      .neg_i(sop4p_neg),
+      .res_o(sop4p_res)
+  );
+
+  always @(posedge clk) begin
+    sop_vec_t v;
+    if (sop4p_queue.size() > SopLat) check_sop(3, sop4p_queue.pop_front(), sop4p_res);
+    v = gen_sop(4);
+    for (int i = 0; i < 4; i++) begin
+      v.b[i] = {v.b[i][31:23], 23'h0};
+      sop4p_a[i]   <= v.a[i];
+      sop4p_b[i]   <= v.b[i];
+      sop4p_neg[i] <= v.neg[i];
+    end
+    sop4p_queue.push_back(v);
+  end
 
   always @(posedge clk) begin
     sop_vec_t v;
@@ -769,6 +799,8 @@ module tb_krl_geom;
         "  wide exponent cases: %0d/%0d/%0d, not nearest %0d/%0d/%0d, worst %.3f/%.3f/%.3f ulp",
         sop_loose[0], sop_loose[1], sop_loose[2], sop_not_nearest[0], sop_not_nearest[1],
         sop_not_nearest[2], sop_worst_loose[0], sop_worst_loose[1], sop_worst_loose[2]);
+    $display("sop4 with powers of two: %0d vectors, wide %0d, not nearest %0d, worst %.3f ulp",
+             sop_checked[3], sop_loose[3], sop_not_nearest[3], sop_worst_loose[3]);
     $display("position: %0d hits, %0d with |n.d| < 2^-10", pos_checked, pos_grazing);
     $display("  c worst %.4f ulp, %0d components not nearest", worst_cross, cross_not_nearest);
     $display("  thin triangle c_z = %e (x 2^26 = %f), %.4f ulp from exact", thin_cz,
@@ -789,6 +821,7 @@ module tb_krl_geom;
     if (thin_cz_err < 0.0 || thin_cz_err > 1.0) fail("thin triangle not checked or off");
     if (resets_done != 1) fail("reset under traffic not run");
     if (td_checked == 0 || pos_checked == 0 || attr_checked == 0) fail("nothing checked");
+    if (sop_checked[3] == 0) fail("operator variant not checked");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
