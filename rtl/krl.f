@@ -15,6 +15,7 @@ rtl/krl_desc_cache.sv
 rtl/krl_fp_lzc.sv
 rtl/krl_fp_two_diff.sv
 rtl/krl_fp_sop.sv
+rtl/krl_fp_mul.sv
 rtl/krl_geom_pos.sv
 rtl/krl_oct_decode.sv
 rtl/krl_curvature.sv

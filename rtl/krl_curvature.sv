@@ -57,8 +57,6 @@ module krl_curvature
   localparam int unsigned ExpCalcW = SfuExpW + 2;
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned DotWinW = 64;
-  localparam int unsigned MulTerms = 2;
-  localparam int unsigned MulWinW = 56;
   localparam int unsigned NewtonTerms = 5;
   localparam int unsigned NewtonWinW = 96;
   localparam int unsigned SumTerms = 11;
@@ -437,15 +435,13 @@ module krl_curvature
   end
 
   for (genvar j = 0; j < 2; j++) begin : g_scaled
-    krl_fp_sop #(
-        .NumTerms(MulTerms),
-        .WinW    (MulWinW),
-        .Latency (SopLat)
+    krl_fp_mul #(
+        .Latency(SopLat)
     ) u_scaled (
         .clk_i(clk_i),
-        .a_i  ({phase_i ? root_a : (j == 0 ? root_a : root_b), 32'h0}),
-        .b_i  ({base_dot_q[j], 32'h0}),
-        .neg_i('0),
+        .a_i  (phase_i ? root_a : (j == 0 ? root_a : root_b)),
+        .b_i  (base_dot_q[j]),
+        .neg_i(1'b0),
         .res_o(scaled_res[j])
     );
   end

@@ -50,8 +50,6 @@ module krl_geom_pos
   localparam int unsigned Bias = 127;
   localparam int unsigned QTerms = 4;
   localparam int unsigned GramTerms = 3 * NumAxes;
-  localparam int unsigned MulTerms = 2;
-  localparam int unsigned MulWinW = 56;
   localparam int unsigned LaneRcp = 2;
   localparam int unsigned AxisX = 0;
   localparam int unsigned AxisY = 1;
@@ -399,15 +397,13 @@ module krl_geom_pos
     // F = w_hit / (D / 2) = 2 w_hit / D
     fp32_t f_res, f_hold;
 
-    krl_fp_sop #(
-        .NumTerms(MulTerms),
-        .WinW    (MulWinW),
-        .Latency (SopLat)
+    krl_fp_mul #(
+        .Latency(SopLat)
     ) u_f (
         .clk_i(clk_i),
-        .a_i  ({whit_q[WhitFSlot], 32'h0}),
-        .b_i  ({rcp_fp, 32'h0}),
-        .neg_i('0),
+        .a_i  (whit_q[WhitFSlot]),
+        .b_i  (rcp_fp),
+        .neg_i(1'b0),
         .res_o(f_res)
     );
 
@@ -427,15 +423,13 @@ module krl_geom_pos
     end
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_fq
-      krl_fp_sop #(
-          .NumTerms(MulTerms),
-          .WinW    (MulWinW),
-          .Latency (SopLat)
+      krl_fp_mul #(
+          .Latency(SopLat)
       ) u_fq (
           .clk_i(clk_i),
-          .a_i  ({phase_i ? f_hold : f_res, 32'h0}),
-          .b_i  ({phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k], 32'h0}),
-          .neg_i('0),
+          .a_i  (phase_i ? f_hold : f_res),
+          .b_i  (phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k]),
+          .neg_i(1'b0),
           .res_o(fq_res[k])
       );
     end

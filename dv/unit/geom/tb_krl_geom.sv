@@ -205,10 +205,10 @@ module tb_krl_geom;
     return v;
   endfunction
 
-  int sop_checked[4] = '{0, 0, 0, 0};
-  int sop_loose[4] = '{0, 0, 0, 0};
-  int sop_not_nearest[4] = '{0, 0, 0, 0};
-  real sop_worst_loose[4] = '{0.0, 0.0, 0.0, 0.0};
+  int sop_checked[5] = '{0, 0, 0, 0, 0};
+  int sop_loose[5] = '{0, 0, 0, 0, 0};
+  int sop_not_nearest[5] = '{0, 0, 0, 0, 0};
+  real sop_worst_loose[5] = '{0.0, 0.0, 0.0, 0.0, 0.0};
 
   task automatic check_sop(int index, sop_vec_t v, logic [31:0] got);
     dd_t exact;
@@ -244,7 +244,10 @@ module tb_krl_geom;
   logic [3:0][31:0] sop4p_a, sop4p_b;
   logic [ 3:0] sop4p_neg;
   logic [31:0] sop4p_res;
-  sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$];
+  logic [31:0] mul_a, mul_b;
+  logic mul_neg;
+  logic [31:0] mul_res;
+  sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$], mul_queue[$];
 
   krl_fp_sop #(
       .NumTerms(8),
@@ -296,9 +299,38 @@ module tb_krl_geom;
       .res_o(sop4p_res)
   );
 
+  krl_fp_mul #(
+      .Latency(SopLat)
+  ) u_mul (
+      .clk_i(clk),
+      .a_i  (mul_a),
+      .b_i  (mul_b),
+      .neg_i(mul_neg),
+      .res_o(mul_res)
+  );
+
+  // One product of a two-term vector, which is always rounded exactly. Every eighth b is
+  // near 2 / a, so that the rounding often carries into the exponent.
+  function automatic sop_vec_t gen_mul();
+    sop_vec_t pair, v;
+    pair = gen_sop(2);
+    v.a = new[1];
+    v.b = new[1];
+    v.neg = new[1];
+    v.a[0] = pair.a[$urandom_range(0, 1)];
+    v.b[0] = pair.b[0];
+    v.neg[0] = pair.neg[0];
+    v.strict = 1'b1;
+    if ($urandom_range(0, 7) == 0 && v.a[0][30:23] != 8'h00) begin
+      v.b[0] = dd_to_fp(dd_of(2.0 / fp_to_real(v.a[0])));
+    end
+    return v;
+  endfunction
+
   always @(posedge clk) begin
     sop_vec_t v;
     if (sop4p_queue.size() > SopLat) check_sop(3, sop4p_queue.pop_front(), sop4p_res);
+    if (mul_queue.size() > SopLat) check_sop(4, mul_queue.pop_front(), mul_res);
     v = gen_sop(4);
     for (int i = 0; i < 4; i++) begin
       v.b[i] = {v.b[i][31:23], 23'h0};
@@ -307,6 +339,11 @@ module tb_krl_geom;
       sop4p_neg[i] <= v.neg[i];
     end
     sop4p_queue.push_back(v);
+    v = gen_mul();
+    mul_a   <= v.a[0];
+    mul_b   <= v.b[0];
+    mul_neg <= v.neg[0];
+    mul_queue.push_back(v);
   end
 
   always @(posedge clk) begin
@@ -801,6 +838,7 @@ module tb_krl_geom;
         sop_not_nearest[2], sop_worst_loose[0], sop_worst_loose[1], sop_worst_loose[2]);
     $display("sop4 with powers of two: %0d vectors, wide %0d, not nearest %0d, worst %.3f ulp",
              sop_checked[3], sop_loose[3], sop_not_nearest[3], sop_worst_loose[3]);
+    $display("mul: %0d vectors, exact rounding required", sop_checked[4]);
     $display("position: %0d hits, %0d with |n.d| < 2^-10", pos_checked, pos_grazing);
     $display("  c worst %.4f ulp, %0d components not nearest", worst_cross, cross_not_nearest);
     $display("  thin triangle c_z = %e (x 2^26 = %f), %.4f ulp from exact", thin_cz,
@@ -821,7 +859,7 @@ module tb_krl_geom;
     if (thin_cz_err < 0.0 || thin_cz_err > 1.0) fail("thin triangle not checked or off");
     if (resets_done != 1) fail("reset under traffic not run");
     if (td_checked == 0 || pos_checked == 0 || attr_checked == 0) fail("nothing checked");
-    if (sop_checked[3] == 0) fail("operator variant not checked");
+    if (sop_checked[3] == 0 || sop_checked[4] == 0) fail("operator variants not checked");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
