@@ -50,6 +50,7 @@ module krl_geom_pos
   localparam int unsigned Bias = 127;
   localparam int unsigned QTerms = 4;
   localparam int unsigned GramTerms = 3 * NumAxes;
+  localparam int unsigned GramWinW = 48;
   localparam int unsigned LaneRcp = 2;
   localparam int unsigned AxisX = 0;
   localparam int unsigned AxisY = 1;
@@ -346,7 +347,10 @@ module krl_geom_pos
       );
     end
 
-    // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor
+    // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor.
+    // Because |e1k e2k| <= (e1k^2 + e2k^2) / 2, the sum is at least half its largest product, so
+    // cutting the nine terms at one product width moves it by less than 2^-41 of its value,
+    // which the 20-bit reciprocal cannot see.
     fp32_t [GramTerms-1:0] gram_a, gram_b;
     fp32_t half_d;
 
@@ -363,7 +367,7 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(GramTerms),
-        .WinW    (CrossWinW),
+        .WinW    (GramWinW),
         .Latency (SopLat)
     ) u_half_d (
         .clk_i(clk_i),
