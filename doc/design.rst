@@ -163,7 +163,10 @@ a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums up to
 eight signed FP32 products with a single rounding: each product is formed
 exactly, aligned under the largest in a wide window and summed in carry-save
 form. The cross product components use all four partial products of the
-high and low edges, which is what keeps thin triangles accurate. A hit enters
+high and low edges, which is what keeps thin triangles accurate. A single
+product is rounded by ``krl_fp_mul``, which gives the same result as a
+one-term sum without the window, and a sum whose factors b are all powers of
+two (q1 and q2 below) is built with no multipliers. A hit enters
 each phase at most every two clocks, so each operator serves two operations
 of a hit, selected by the phase bit.
 
@@ -189,9 +192,9 @@ phase decodes the three octahedral normals to exact integer vectors, takes
 their reciprocal square roots from the SFU and refines each with one Newton
 step. The sum (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2 is formed from the exact
 differences of the integer normals, so equal encodings give exactly zero and
-nearly equal ones stay accurate. We form γ plus the term and γ minus the term
-side by side and let the sign of Σ n̂_k·d pick one, which saves the cycles a
-negation would cost.
+nearly equal ones stay accurate. The sign of Σ n̂_k·d is known two cycles
+before that sum starts, so it sets the signs of the terms and one sum gives γ
+plus or minus the term directly, with no negation afterwards.
 
 For the major axis the position phase computes B1 = (d × e2)·c and
 B2 = (e1 × d)·c, the triple-product form of the barycentric weights. The Gram
