@@ -50,8 +50,7 @@ module krl_geom_pos
   localparam int unsigned Bias = 127;
   localparam int unsigned QTerms = 4;
   localparam int unsigned GramTerms = 3 * NumAxes;
-  localparam int unsigned MulTerms = 2;
-  localparam int unsigned MulWinW = 56;
+  localparam int unsigned GramWinW = 48;
   localparam int unsigned LaneRcp = 2;
   localparam int unsigned AxisX = 0;
   localparam int unsigned AxisY = 1;
@@ -335,9 +334,10 @@ module krl_geom_pos
       assign q_a    = {first.hi, first.lo, second.hi, second.lo};
 
       krl_fp_sop #(
-          .NumTerms(QTerms),
-          .WinW    (CrossWinW),
-          .Latency (SopLat)
+          .NumTerms   (QTerms),
+          .WinW       (CrossWinW),
+          .Latency    (SopLat),
+          .PowerOfTwoB(1'b1)
       ) u_q (
           .clk_i(clk_i),
           .a_i  (q_a),
@@ -347,7 +347,10 @@ module krl_geom_pos
       );
     end
 
-    // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor
+    // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor.
+    // Because |e1k e2k| <= (e1k^2 + e2k^2) / 2, the sum is at least half its largest product, so
+    // cutting the nine terms at one product width moves it by less than 2^-41 of its value,
+    // which the 20-bit reciprocal cannot see.
     fp32_t [GramTerms-1:0] gram_a, gram_b;
     fp32_t half_d;
 
@@ -364,7 +367,7 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(GramTerms),
-        .WinW    (CrossWinW),
+        .WinW    (GramWinW),
         .Latency (SopLat)
     ) u_half_d (
         .clk_i(clk_i),
@@ -398,15 +401,13 @@ module krl_geom_pos
     // F = w_hit / (D / 2) = 2 w_hit / D
     fp32_t f_res, f_hold;
 
-    krl_fp_sop #(
-        .NumTerms(MulTerms),
-        .WinW    (MulWinW),
-        .Latency (SopLat)
+    krl_fp_mul #(
+        .Latency(SopLat)
     ) u_f (
         .clk_i(clk_i),
-        .a_i  ({whit_q[WhitFSlot], 32'h0}),
-        .b_i  ({rcp_fp, 32'h0}),
-        .neg_i('0),
+        .a_i  (whit_q[WhitFSlot]),
+        .b_i  (rcp_fp),
+        .neg_i(1'b0),
         .res_o(f_res)
     );
 
@@ -426,15 +427,13 @@ module krl_geom_pos
     end
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_fq
-      krl_fp_sop #(
-          .NumTerms(MulTerms),
-          .WinW    (MulWinW),
-          .Latency (SopLat)
+      krl_fp_mul #(
+          .Latency(SopLat)
       ) u_fq (
           .clk_i(clk_i),
-          .a_i  ({phase_i ? f_hold : f_res, 32'h0}),
-          .b_i  ({phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k], 32'h0}),
-          .neg_i('0),
+          .a_i  (phase_i ? f_hold : f_res),
+          .b_i  (phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k]),
+          .neg_i(1'b0),
           .res_o(fq_res[k])
       );
     end
