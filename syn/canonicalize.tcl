@@ -4,3 +4,14 @@
 # left for the check.
 memory_collect
 memory_map -rom-only
+
+# Identical modules
+# The frontend gives every instance a module of its own. Instances with the
+# same body share one module again, so that each is mapped once.
+set merge_input $::env(RESULTS_DIR)/1_1_elaborated.rtlil
+set merge_output $::env(RESULTS_DIR)/1_1_merged.rtlil
+write_rtlil $merge_input
+puts [exec python3 [file dirname [info script]]/merge_modules.py $merge_input $merge_output]
+design -reset
+read_rtlil $merge_output
+hierarchy -check -top $::env(DESIGN_NAME)

@@ -39,6 +39,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair
+export PRE_CTS_TCL = $(KRL_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KRL_ROOT)/syn/hold_repair.tcl
+
+# Global routing
+# A little overflow can remain next to the macros' pins after global routing.
+# Detailed routing must clear it, and make pnr fails on any violation left.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
+    -verbose -allow_congestion
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

@@ -8,13 +8,9 @@ out=$(cd "${1:-build/synth}" && pwd)
 export TMPDIR=/tmp
 cores=${NUM_CORES:-4}
 report=$out/synth_report.txt
-rm -f "$report" "$out"/*.part "$out"/units_stat.json
-leaf_pid=
+rm -f "$report" "$out"/*.part "$out"/stat.json
 
 fail() {
-  if [ -n "$leaf_pid" ]; then
-    kill "$leaf_pid" 2>/dev/null || true
-  fi
   echo "synth: FAILED, $*"
   exit 1
 }
@@ -26,8 +22,11 @@ for tool in make yosys sta python3; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool is not on PATH"
 done
 
+# The design is mapped with its module boundaries kept. A flat mapping of the
+# default build needs more memory than a 24 GB machine has.
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" NUM_CORES="$cores")
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" NUM_CORES="$cores"
+  SYNTH_HIERARCHICAL=1)
 results=$out/flow/results/asap7/krl_top/base
 reports=$out/flow/reports/asap7/krl_top/base
 objects=$out/flow/objects/asap7/krl_top/base
@@ -52,16 +51,6 @@ if ! "${flow[@]}" "$results/1_1_yosys_canonicalize.rtlil" >"$out/flow.log" 2>&1;
   tail -n 20 "$out/flow.log"
   fail "the flow could not read the design"
 fi
-
-# Cells per leaf module
-# The arithmetic units are mapped once more, one module per distinct parameter
-# set, each unit's own logic apart from its submodules.
-echo "synth: cells per leaf module, logs in $out/leaf"
-mkdir -p "$out/leaf"
-LIB_FILES="$lib_files" DONT_USE_CELLS="$dont_use" python3 "$root/syn/leaf_cells.py" \
-  "$results/1_1_yosys_canonicalize.rtlil" "$objects/abc.constr" "$out/leaf" \
-  >"$out/leaf/leaf_cells.txt" 2>&1 &
-leaf_pid=$!
 
 # Stock synthesis
 echo "synth: flow synthesis, log in $out/flow.log"
@@ -179,84 +168,27 @@ if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
   fail "static timing did not finish (see $out/sta.log)"
 fi
 
-# Cells per unit
-# The flow flattens the design, so the units are mapped a second time with
-# their boundaries kept, from the same elaborated design and abc script.
-# Nothing is optimized across a unit boundary here, so the sum is a little
-# above the flat count. It runs after the flow's own mapping, so that only one
-# full-size mapping is in memory at a time.
-cat >"$out/units.tcl" <<EOF
+# Cells per unit and per distinct module
+cat >"$out/stat.tcl" <<EOF
 yosys -import
 set lib_args {}
-foreach lib {$lib_files} { lappend lib_args -liberty \$lib }
-set dont_use_args {}
-foreach cell {$dont_use} { lappend dont_use_args -dont_use \$cell }
-
-read_rtlil $results/1_1_yosys_canonicalize.rtlil
-hierarchy -check -top krl_top
-foreach module [tee -q -s result.string select -list-mod *] {
-  if {[regexp {^[^\$]+\\\$krl_top\.(gen_[^.]+\.)?[^.]+\$} \$module]} {
-    setattr -mod -set keep_hierarchy 1 \$module
-  }
+foreach lib {$lib_files} {
+  read_liberty -lib \$lib
+  lappend lib_args -liberty \$lib
 }
-synth -top krl_top -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
-dfflibmap {*}\$lib_args {*}\$dont_use_args
-opt
-setundef -zero
-abc -script $FLOW_HOME/scripts/abc_speed.script {*}\$lib_args {*}\$dont_use_args -constr $objects/abc.constr -D 2500
-opt_clean -purge
-tee -q -o $out/units_stat.json stat -json {*}\$lib_args
+read_verilog $netlist
+hierarchy -check -top krl_top
+tee -q -o $out/stat.json stat -json -top krl_top {*}\$lib_args
 EOF
-echo "synth: cells per unit, log in $out/units.log"
-if ! yosys -c "$out/units.tcl" >"$out/units.log" 2>&1; then
-  fail "the per-unit mapping did not finish (see $out/units.log)"
+echo "synth: cells per module, log in $out/stat.log"
+if ! yosys -c "$out/stat.tcl" >"$out/stat.log" 2>&1; then
+  fail "Yosys could not count the netlist's cells (see $out/stat.log)"
+fi
+if ! python3 "$root/syn/cell_table.py" "$out/stat.json" >"$out/cells.part"; then
+  fail "the cell table could not be made"
 fi
 
-python3 - "$out/units_stat.json" "$reports/synth_stat.txt" >"$out/cells.part" <<'EOF'
-import json
-import re
-import sys
-
-flat = open(sys.argv[2]).read()
-cells = re.search(r"^\s*(\d+)(?:\s+\S+)?\s+cells$", flat, re.M)
-area = re.search(r"Chip area for (?:top )?module '\\?krl_top': ([\d.]+)", flat)
-if not cells or not area:
-    sys.exit("no cell count or area in the flow's synth_stat.txt")
-print(f"Flat netlist from the flow: {cells.group(1)} cells, {float(area.group(1)):.0f} um2 of cell area.")
-print()
-
-# Yosys prints its Liberty messages into the same file ahead of the JSON.
-text = open(sys.argv[1]).read()
-modules = json.loads(text[text.find("{\n"):])["modules"]
-rows = []
-top = None
-for name, module in modules.items():
-    name = name.lstrip("\\")
-    if name == "krl_top":
-        top = module
-    elif "$krl_top." in name:
-        module_name, instance = name.split("$krl_top.")
-        rows.append((instance, module_name, module["num_cells"], module["area"]))
-if top is None or not rows:
-    sys.exit("no unit modules in the per-unit statistics")
-own = top["num_cells"]
-print(f"{'Instance':<16} {'Module':<18} {'Cells':>8} {'Area um2':>10}")
-for instance, module_name, count, unit_area in sorted(rows, key=lambda row: -row[2]):
-    print(f"{instance:<16} {module_name:<18} {count:>8} {unit_area:>10.0f}")
-print(f"{'(top level)':<16} {'krl_top':<18} {own:>8}")
-print(f"{'sum':<16} {'':<18} {own + sum(row[2] for row in rows):>8}")
-EOF
-[ -s "$out/cells.part" ] || fail "the cell count section is empty"
-
-if ! wait "$leaf_pid"; then
-  leaf_pid=
-  tail -n 5 "$out/leaf/leaf_cells.txt"
-  fail "the per-leaf mapping did not finish (see $out/leaf)"
-fi
-leaf_pid=
-cp "$out/leaf/leaf_cells.txt" "$out/leaf.part"
-
-for part in cells leaf setup hold; do
+for part in cells setup hold; do
   [ -s "$out/$part.part" ] || fail "report section $part is missing"
 done
 
@@ -273,9 +205,6 @@ hold_result=$(awk -v slack="$hold_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pas
   echo
   echo "== Cells"
   cat "$out/cells.part"
-  echo
-  echo "== Cells per leaf module"
-  cat "$out/leaf.part"
   echo
   echo "== Setup, slow corner"
   cat "$out/setup.part"
