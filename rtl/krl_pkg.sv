@@ -356,6 +356,36 @@ package krl_pkg;
     return sfu_pos_lanes(cfg) + sfu_attr_lanes(cfg) + (cfg.en_gate ? 1 : 0);
   endfunction
 
+  // Functions of each lane, one bit per krl_sfu_op_e
+  // Every lane has one owner that sends it one function, so a lane carries
+  // only that function's table and output path.
+  localparam int unsigned SfuNumOps = 3;
+
+  typedef logic [SfuNumOps-1:0] krl_sfu_ops_t;
+
+  localparam krl_sfu_ops_t SfuOpsAll = '1;
+
+  function automatic krl_sfu_ops_t sfu_op_set(krl_sfu_op_e op);
+    return krl_sfu_ops_t'(1) << op;
+  endfunction
+
+  function automatic krl_sfu_ops_t sfu_lane_ops(krl_cfg_t cfg, int unsigned lane);
+    int unsigned attr_lane;
+    int unsigned gate_lane;
+    attr_lane = lane - sfu_pos_lanes(cfg);
+    gate_lane = attr_lane - sfu_attr_lanes(cfg);
+    // Position phase: log2 on two lanes, the curvature reciprocal on the third
+    if (lane < sfu_pos_lanes(cfg)) begin
+      return lane < 2 ? sfu_op_set(KrlSfuLog2) : sfu_op_set(KrlSfuRcp);
+    end
+    // Attribute phase: log2 on the first lane, rsqrt for curvature and major axis
+    if (attr_lane < sfu_attr_lanes(cfg)) begin
+      return attr_lane == 0 ? sfu_op_set(KrlSfuLog2) : sfu_op_set(KrlSfuRsqrt);
+    end
+    // Gate: reciprocal of the error budget
+    return gate_lane == 0 ? sfu_op_set(KrlSfuRcp) : '0;
+  endfunction
+
   // Exact FP32 values
   // A value is held exactly as the unevaluated sum of two FP32 numbers, and a cross-product
   // component p * q - r * s of two such values is the sum of every partial product.

@@ -16,13 +16,14 @@ module krl_sfu
     output rsp_t [NumLanes-1:0] rsp_o
 );
 
-  // Lane owners are fixed by the configuration
+  // Lane owners and their functions are fixed by the configuration
   if (NumLanes != sfu_num_lanes(Cfg)) begin : g_lane_count_check
     $error("krl_sfu: NumLanes does not match the configuration");
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     krl_sfu_lane #(
+        .Ops  (sfu_lane_ops(Cfg, lane)),
         .req_t(req_t),
         .rsp_t(rsp_t)
     ) u_lane (

@@ -4,9 +4,12 @@
 // the remaining bits t evaluate c0 + c1*t + c2*t^2 in fixed point. log2 adds
 // the unbiased exponent to the piece value, while reciprocal and rsqrt return
 // it as a 1.20 mantissa with an exponent taken from the input exponent alone.
+// A lane built for one function holds that function's op as a constant, so the
+// other tables and the other output path are left out.
 module krl_sfu_lane
   import krl_pkg::*;
 #(
+    parameter krl_sfu_ops_t Ops = SfuOpsAll,
     parameter type req_t = krl_sfu_req_t,
     parameter type rsp_t = krl_sfu_rsp_t
 ) (
@@ -54,6 +57,19 @@ module krl_sfu_lane
 
   typedef logic signed [SfuExpW-1:0] sfu_exp_t;
 
+  // Served functions
+  localparam bit OneOp = $countones(Ops) == 1;
+  localparam krl_sfu_op_e OnlyOp = Ops[KrlSfuRcp] ? KrlSfuRcp :
+                                   Ops[KrlSfuRsqrt] ? KrlSfuRsqrt : KrlSfuLog2;
+
+  if ($countones(Ops) == 0) begin : g_no_ops_check
+    $error("krl_sfu_lane: the lane serves no function");
+  end
+
+  function automatic krl_sfu_op_e served_op(krl_sfu_op_e op);
+    return OneOp ? OnlyOp : op;
+  endfunction
+
   // Results of zero and infinite operands, and the 1.20 mantissa bounds
   localparam krl_log_t LogMin = {1'b1, {(LogW - 1) {1'b0}}};
   localparam krl_log_t LogMax = {1'b0, {(LogW - 1) {1'b1}}};
@@ -82,7 +98,7 @@ module krl_sfu_lane
   // Denormals count as zero and NaN as infinity
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
-      s1_op_q   <= req_i.op;
+      s1_op_q   <= served_op(req_i.op);
       s1_zero_q <= req_i.operand[Fp32W-2-:ExpW] == '0;
       s1_inf_q  <= &req_i.operand[Fp32W-2-:ExpW];
       s1_exp_q  <= req_i.operand[Fp32W-2-:ExpW];
@@ -126,7 +142,9 @@ module krl_sfu_lane
     endcase
   end
 
-  krl_sfu_table u_table (
+  krl_sfu_table #(
+      .Ops(Ops)
+  ) u_table (
       .index_i(index),
       .coef0_o(coef0),
       .coef1_o(coef1),
@@ -308,6 +326,8 @@ module krl_sfu_lane
   op_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_i.valid |-> req_i.op inside {KrlSfuLog2, KrlSfuRcp, KrlSfuRsqrt});
+  op_served_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> Ops[req_i.op]);
   fixed_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> ##SfuLat rsp_o.valid);
   no_spurious_rsp_a :

@@ -1,4 +1,7 @@
 // SFU unit testbench: exhaustive binades, binade edges, random operands, reset
+//
+// Every lane of the SFU gets only the functions the configuration gives it. One
+// more lane, built with all three functions, takes a random mix beside them.
 module tb_krl_sfu;
   import krl_pkg::*;
 
@@ -14,6 +17,8 @@ module tb_krl_sfu;
       en_gate: 1'b1
   };
   localparam int unsigned NumLanes = sfu_num_lanes(TbCfg);
+  localparam int unsigned LaneAny = NumLanes;
+  localparam int unsigned TbLanes = NumLanes + 1;
   localparam int unsigned MantW = 23;
   localparam int unsigned HistDepth = 8;
   localparam real Ulp = 1.0 / (2.0 ** LogFracW);
@@ -26,11 +31,18 @@ module tb_krl_sfu;
 
   // Sweep lanes: log2 in [1, 2), rcp, rsqrt of even and odd exponent, log2 near the bottom
   localparam int unsigned LaneLog = 0;
-  localparam int unsigned LaneRcp = 1;
-  localparam int unsigned LaneRsqrtEven = 2;
-  localparam int unsigned LaneRsqrtOdd = 3;
-  localparam int unsigned LaneLogLow = 4;
+  localparam int unsigned LaneRcp = 2;
+  localparam int unsigned LaneRsqrtEven = 4;
+  localparam int unsigned LaneRsqrtOdd = 5;
+  localparam int unsigned LaneLogLow = 1;
   localparam int unsigned NumSweepLanes = 5;
+  localparam int unsigned SweepLane[NumSweepLanes] = '{
+      LaneLog,
+      LaneRcp,
+      LaneRsqrtEven,
+      LaneRsqrtOdd,
+      LaneLogLow
+  };
   localparam logic [7:0] SweepExp[NumSweepLanes] = '{8'd127, 8'd127, 8'd127, 8'd128, 8'd1};
   localparam krl_sfu_op_e SweepOp[NumSweepLanes] = '{
       KrlSfuLog2,
@@ -40,10 +52,16 @@ module tb_krl_sfu;
       KrlSfuLog2
   };
 
+  function automatic bit serves(int unsigned lane, krl_sfu_op_e op);
+    krl_sfu_ops_t ops;
+    ops = lane == LaneAny ? SfuOpsAll : sfu_lane_ops(TbCfg, lane);
+    return ops[op];
+  endfunction
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  krl_sfu_req_t [NumLanes-1:0] req;
-  krl_sfu_rsp_t [NumLanes-1:0] rsp;
+  krl_sfu_req_t [TbLanes-1:0] req;
+  krl_sfu_rsp_t [TbLanes-1:0] rsp;
 
   krl_sfu #(
       .Cfg     (TbCfg),
@@ -51,14 +69,23 @@ module tb_krl_sfu;
   ) dut (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .req_i (req),
-      .rsp_o (rsp)
+      .req_i (req[NumLanes-1:0]),
+      .rsp_o (rsp[NumLanes-1:0])
+  );
+
+  krl_sfu_lane #(
+      .Ops(SfuOpsAll)
+  ) u_any_lane (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (req[LaneAny]),
+      .rsp_o (rsp[LaneAny])
   );
 
   always #1 clk = ~clk;
 
   // Issued requests by cycle, checked SfuLat cycles later
-  krl_sfu_req_t hist[NumLanes][HistDepth];
+  krl_sfu_req_t hist[TbLanes][HistDepth];
   int unsigned cycle = 0;
   int unsigned errors = 0;
   longint unsigned checked[3];
@@ -66,10 +93,10 @@ module tb_krl_sfu;
   real worst_input[3];
 
   // Monotonicity tracking per lane
-  logic mono_on[NumLanes];
-  logic mono_have[NumLanes];
-  krl_log_t mono_prev[NumLanes];
-  logic [Fp32W-1:0] mono_prev_in[NumLanes];
+  logic mono_on[TbLanes];
+  logic mono_have[TbLanes];
+  krl_log_t mono_prev[TbLanes];
+  logic [Fp32W-1:0] mono_prev_in[TbLanes];
   longint unsigned mono_steps = 0;
 
   function automatic real fp_value(logic [Fp32W-1:0] bits, output int e_unbiased, output real y);
@@ -163,13 +190,13 @@ module tb_krl_sfu;
   endtask
 
   // Response check then next request, both at the falling edge
-  task automatic step(krl_sfu_req_t next[NumLanes]);
+  task automatic step(krl_sfu_req_t next[TbLanes]);
     int unsigned slot;
     int unsigned old_slot;
     @(negedge clk);
     slot = cycle % HistDepth;
     old_slot = (cycle + HistDepth - SfuLat) % HistDepth;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < TbLanes; lane++) begin
       if (hist[lane][old_slot].valid) begin
         check(lane, hist[lane][old_slot], rsp[lane]);
       end else if (rsp[lane].valid !== 1'b0) begin
@@ -189,22 +216,24 @@ module tb_krl_sfu;
     return r;
   endfunction
 
-  function automatic krl_sfu_req_t random_req();
+  // A random function among those the lane serves
+  function automatic krl_sfu_req_t random_req(int unsigned lane);
     logic [Fp32W-1:0] operand;
     krl_sfu_op_e op;
     operand = $urandom();
     op = krl_sfu_op_e'($urandom_range(2, 0));
+    while (!serves(lane, op)) op = krl_sfu_op_e'($urandom_range(2, 0));
     return make_req(op, operand);
   endfunction
 
   task automatic idle_all(int unsigned cycles);
-    krl_sfu_req_t next[NumLanes];
-    for (int unsigned lane = 0; lane < NumLanes; lane++) next[lane] = '0;
+    krl_sfu_req_t next[TbLanes];
+    for (int unsigned lane = 0; lane < TbLanes; lane++) next[lane] = '0;
     repeat (cycles) step(next);
   endtask
 
   task automatic clear_history();
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < TbLanes; lane++) begin
       for (int unsigned k = 0; k < HistDepth; k++) hist[lane][k] = '0;
       req[lane] = '0;
     end
@@ -212,33 +241,32 @@ module tb_krl_sfu;
 
   // Every mantissa of one binade per sweep lane, random traffic on the rest
   task automatic sweep();
-    krl_sfu_req_t next[NumLanes];
-    for (int unsigned lane = 0; lane < NumSweepLanes; lane++) begin
-      mono_on[lane]   = SweepOp[lane] == KrlSfuLog2;
-      mono_have[lane] = 1'b0;
+    krl_sfu_req_t next[TbLanes];
+    for (int unsigned k = 0; k < NumSweepLanes; k++) begin
+      mono_on[SweepLane[k]]   = SweepOp[k] == KrlSfuLog2;
+      mono_have[SweepLane[k]] = 1'b0;
     end
     for (int unsigned mant = 0; mant < (1 << MantW); mant++) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        if (lane < NumSweepLanes) begin
-          next[lane] = make_req(SweepOp[lane], {1'b0, SweepExp[lane], MantW'(mant)});
-        end else begin
-          next[lane] = random_req();
-        end
+      for (int unsigned lane = 0; lane < TbLanes; lane++) begin
+        next[lane] = random_req(lane);
+      end
+      for (int unsigned k = 0; k < NumSweepLanes; k++) begin
+        next[SweepLane[k]] = make_req(SweepOp[k], {1'b0, SweepExp[k], MantW'(mant)});
       end
       step(next);
     end
     idle_all(SfuLat + 1);
-    for (int unsigned lane = 0; lane < NumLanes; lane++) mono_on[lane] = 1'b0;
+    for (int unsigned lane = 0; lane < TbLanes; lane++) mono_on[lane] = 1'b0;
   endtask
 
   // Ascending operands around every binade edge, zero_in to infinity
   task automatic edges();
-    krl_sfu_req_t next[NumLanes];
+    krl_sfu_req_t next[TbLanes];
     logic [MantW-1:0] near_edge[5];
     near_edge = '{'0, MantW'(1), MantW'(1) << (MantW - 1), '1 - MantW'(1), '1};
     mono_on[LaneLog] = 1'b1;
     mono_have[LaneLog] = 1'b0;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) next[lane] = '0;
+    for (int unsigned lane = 0; lane < TbLanes; lane++) next[lane] = '0;
     for (int unsigned e = 0; e <= 255; e++) begin
       for (int unsigned k = 0; k < 5; k++) begin
         if (e == 255 && k > 0) break;
@@ -253,10 +281,10 @@ module tb_krl_sfu;
   endtask
 
   task automatic random_traffic(int unsigned cycles);
-    krl_sfu_req_t next[NumLanes];
+    krl_sfu_req_t next[TbLanes];
     for (int unsigned n = 0; n < cycles; n++) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        next[lane] = ($urandom_range(3, 0) == 0) ? '0 : random_req();
+      for (int unsigned lane = 0; lane < TbLanes; lane++) begin
+        next[lane] = ($urandom_range(3, 0) == 0) ? '0 : random_req(lane);
       end
       step(next);
     end
@@ -264,17 +292,17 @@ module tb_krl_sfu;
 
   // Reset in mid-traffic, then a request in the first cycle after it
   task automatic reset_under_traffic();
-    krl_sfu_req_t next[NumLanes];
+    krl_sfu_req_t next[TbLanes];
     random_traffic(3);
     @(negedge clk);
     rst_n = 1'b0;
     clear_history();
     repeat (3) @(negedge clk);
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < TbLanes; lane++) begin
       if (rsp[lane].valid !== 1'b0) fail("valid in reset", lane, '0);
     end
     rst_n = 1'b1;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) next[lane] = random_req();
+    for (int unsigned lane = 0; lane < TbLanes; lane++) next[lane] = random_req(lane);
     step(next);
     random_traffic(20);
     idle_all(SfuLat + 1);
@@ -286,11 +314,16 @@ module tb_krl_sfu;
       worst_input[k] = 0.0;
       checked[k] = 0;
     end
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < TbLanes; lane++) begin
       mono_on[lane]   = 1'b0;
       mono_have[lane] = 1'b0;
     end
     clear_history();
+    for (int unsigned k = 0; k < NumSweepLanes; k++) begin
+      if (!serves(SweepLane[k], SweepOp[k])) begin
+        fail("sweep lane does not serve its function", SweepLane[k], '0);
+      end
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
