@@ -230,7 +230,9 @@ Geometry-LOD gate
 The gate registers a query, screens it and reads the group's budget and level
 count in its first two cycles. The width comes from ``krl_fp_sop`` (two terms,
 one rounding) and the reciprocal of the budget from the gate's own SFU lane,
-and both arrive together. Their product becomes a compare key with a 10-bit
+and both arrive together. Two terms round correctly once the window holds a
+whole product, because only the smaller term can lose bits, so the width uses
+the 56-bit window. Their product becomes a compare key with a 10-bit
 exponent, which is wide enough for any width over any budget. The group's row
 of the error table is read nine cycles after acceptance, the sixteen strict
 compares run in parallel and the highest passing level is picked. The answer

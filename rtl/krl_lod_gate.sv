@@ -68,6 +68,10 @@ module krl_lod_gate
   localparam int unsigned StageCompare = StageScale + 1;
   localparam int unsigned StagePick = StageCompare + 1;
 
+  // A two-term sum rounds correctly once its window holds a whole product, because
+  // only the smaller term can lose bits, so the width takes the narrow window.
+  localparam int unsigned WidthWinW = 56;
+
   // Scaled width product and compare keys
   localparam int unsigned RcpSplitW = SfuMantW / 2;
   localparam int unsigned PartLoW = MantW + RcpSplitW;
@@ -222,6 +226,7 @@ module krl_lod_gate
 
   krl_fp_sop #(
       .NumTerms(2),
+      .WinW    (WidthWinW),
       .Latency (SopLatency)
   ) u_width (
       .clk_i(clk_i),

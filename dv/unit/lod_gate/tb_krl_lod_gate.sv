@@ -128,7 +128,10 @@ module tb_krl_lod_gate;
       .tbl_wr_data_i    (tbl_wr_data)
   );
 
-  krl_sfu_lane u_rcp_lane (
+  // The gate's lane as the block builds it, with the reciprocal alone
+  krl_sfu_lane #(
+      .Ops(sfu_op_set(KrlSfuRcp))
+  ) u_rcp_lane (
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (sfu_req),
