@@ -227,15 +227,17 @@ tags.
 Geometry-LOD gate
 =================
 
-The gate registers a query, screens it and reads the group's budget and level
-count in its first two cycles. The width comes from ``krl_fp_sop`` (two terms,
+The gate flushes denormal inputs as it registers a query, then screens it and
+reads the group's level count. The width comes from ``krl_fp_sop`` (two terms,
 one rounding) and the reciprocal of the budget from the gate's own SFU lane,
-and both arrive together. Two terms round correctly once the window holds a
+and both arrive together. The budget is read as the reciprocal is requested,
+two cycles after acceptance. Two terms round correctly once the window holds a
 whole product, because only the smaller term can lose bits, so the width uses
-the 56-bit window. Their product becomes a compare key with a 10-bit
-exponent, which is wide enough for any width over any budget. The group's row
-of the error table is read nine cycles after acceptance, the sixteen strict
-compares run in parallel and the highest passing level is picked. The answer
+the 56-bit window. The product of width and reciprocal becomes a compare key
+with the FP32 exponent, and two flags mark a scaled width below or above the
+FP32 range. The group's row of the error table is read eight cycles after
+acceptance, the sixteen strict compares run in parallel and the highest
+passing level is picked. The level is held one more cycle, so the answer
 leaves exactly twelve cycles after acceptance. The table is one 64 x 512 RAM
 with a write mask, so APB writes one level at a time.
 

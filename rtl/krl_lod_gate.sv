@@ -3,8 +3,8 @@
 // We form the cone width |w + gamma*t| with one rounding, scale it by the SFU reciprocal of the
 // group budget and compare the scaled width with every level error of the group at once. The
 // answer is the highest level whose error lies strictly below the scaled width, one query per
-// clock at a fixed latency of GateLatency cycles. Budget and level count are read as the query
-// enters, and the error table row is read from RAM just before the compare.
+// clock at a fixed latency of GateLatency cycles. The level count is read as the query enters,
+// the budget as its reciprocal is requested, and the error table row just before the compare.
 module krl_lod_gate
   import krl_pkg::*;
 #(
@@ -55,18 +55,21 @@ module krl_lod_gate
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
   localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned Bias = 127;
+  localparam int unsigned ExpMax = (1 << ExpW) - 1;
   localparam fp32_t FpOne = 32'h3f80_0000;
 
   // Pipeline schedule, in cycles after acceptance
+  // The sum starts from the screened query, so the one spare cycle is taken by the answer level,
+  // the narrowest value in flight.
   localparam int unsigned SopLatency = 6;
   localparam int unsigned StageScreen = 1;
-  localparam int unsigned StageSop = 2;
-  localparam int unsigned StageSfu = 3;
-  localparam int unsigned StageWidth = StageSop + SopLatency;
+  localparam int unsigned StageCtrl = StageScreen + 1;
+  localparam int unsigned StageSfu = StageCtrl;
+  localparam int unsigned StageWidth = StageScreen + SopLatency;
   localparam int unsigned StageScale = StageWidth + 1;
   localparam int unsigned StageCompare = StageScale + 1;
   localparam int unsigned StagePick = StageCompare + 1;
+  localparam int unsigned StageLevel = StagePick + 1;
 
   // A two-term sum rounds correctly once its window holds a whole product, because
   // only the smaller term can lose bits, so the width takes the narrow window.
@@ -80,12 +83,17 @@ module krl_lod_gate
   localparam int unsigned ProdFracW = ProdW - 1;
   localparam int unsigned StickyW = ProdFracW - FracW;
   localparam int unsigned ExpSumW = SfuExpW + 2;
-  localparam int unsigned KeyExpW = SfuExpW;
-  localparam int unsigned KeyExpBias = 1 << (KeyExpW - 1);
-  localparam int unsigned KeyW = KeyExpW + FracW + 1;
+  localparam int unsigned KeyW = ExpW + FracW + 1;
 
   typedef logic signed [ExpSumW-1:0] exp_sum_t;
   typedef logic [KeyW-1:0] key_t;
+
+  // Scaled width against the FP32 exponent range of the errors
+  typedef struct packed {
+    logic below;
+    logic above;
+    key_t key;
+  } scaled_key_t;
 
   typedef struct packed {
     logic             sign;
@@ -112,7 +120,7 @@ module krl_lod_gate
     $error("krl_lod_gate: the reciprocal must arrive with the width");
   end
 
-  if (StagePick + 1 != GateLatency) begin : gen_bad_latency
+  if (StageLevel + 1 != GateLatency) begin : gen_bad_latency
     $error("krl_lod_gate: the pipeline does not match GateLatency");
   end
 
@@ -127,7 +135,7 @@ module krl_lod_gate
   logic ready_q;
   logic accept;
   logic [GateLatency:StageScreen] valid_q;
-  ctrl_t [GateLatency:StageSop] ctrl_q;
+  ctrl_t [GateLatency:StageCtrl] ctrl_q;
 
   // Ready rises at the first clock after reset and stays high
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,37 +158,52 @@ module krl_lod_gate
     end
   end
 
-  // Query capture
-  query_req_t s1_query_q;
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_query_q <= query_req_i;
-    end
-  end
-
-  // Screening and group registers
+  // Denormal flush
   localparam int unsigned NumInputs = 3;
 
   fp32_fields_t [NumInputs-1:0] raw_input;
   fp32_t        [NumInputs-1:0] flushed_input;
-  logic         [NumInputs-1:0] input_nan;
-  logic         [NumInputs-1:0] input_inf;
-  logic         [GroupIdxW-1:0] s1_group;
-  ctrl_t                        s1_ctrl;
+  query_req_t                   flushed_query;
 
-  assign raw_input = {s1_query_q.t, s1_query_q.gamma, s1_query_q.w};
-  assign s1_group  = GroupIdxW'(s1_query_q.group);
+  assign raw_input = {query_req_i.t, query_req_i.gamma, query_req_i.w};
 
   always_comb begin
     for (int unsigned i = 0; i < NumInputs; i++) begin
-      input_nan[i] = (&raw_input[i].exponent) && (|raw_input[i].fraction);
-      input_inf[i] = (&raw_input[i].exponent) && !(|raw_input[i].fraction);
       if (raw_input[i].exponent == '0) begin
         flushed_input[i] = {raw_input[i].sign, {(Fp32W - 1) {1'b0}}};
       end else begin
         flushed_input[i] = raw_input[i];
       end
+    end
+    flushed_query       = query_req_i;
+    flushed_query.w     = flushed_input[0];
+    flushed_query.gamma = flushed_input[1];
+    flushed_query.t     = flushed_input[2];
+  end
+
+  // Query capture
+  query_req_t s1_query_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_query_q <= flushed_query;
+    end
+  end
+
+  // Screening and level count
+  fp32_fields_t [NumInputs-1:0] s1_input;
+  logic         [NumInputs-1:0] input_nan;
+  logic         [NumInputs-1:0] input_inf;
+  logic         [GroupIdxW-1:0] s1_group;
+  ctrl_t                        s1_ctrl;
+
+  assign s1_input = {s1_query_q.t, s1_query_q.gamma, s1_query_q.w};
+  assign s1_group = GroupIdxW'(s1_query_q.group);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumInputs; i++) begin
+      input_nan[i] = (&s1_input[i].exponent) && (|s1_input[i].fraction);
+      input_inf[i] = (&s1_input[i].exponent) && !(|s1_input[i].fraction);
     end
   end
 
@@ -199,26 +222,7 @@ module krl_lod_gate
 
   // Control pipeline
   always_ff @(posedge clk_i) begin
-    ctrl_q <= {ctrl_q[GateLatency-1:StageSop], s1_ctrl};
-  end
-
-  // Operands of the width and the budget
-  fp32_t s2_w_q;
-  fp32_t s2_gamma_q;
-  fp32_t s2_t_q;
-  fp32_t s2_budget_q;
-  fp32_t s3_budget_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[StageScreen]) begin
-      s2_w_q      <= flushed_input[0];
-      s2_gamma_q  <= flushed_input[1];
-      s2_t_q      <= flushed_input[2];
-      s2_budget_q <= group_budget_i[s1_group];
-    end
-    if (valid_q[StageSop]) begin
-      s3_budget_q <= s2_budget_q;
-    end
+    ctrl_q <= {ctrl_q[GateLatency-1:StageCtrl], s1_ctrl};
   end
 
   // Width, rounded once
@@ -230,8 +234,8 @@ module krl_lod_gate
       .Latency (SopLatency)
   ) u_width (
       .clk_i(clk_i),
-      .a_i  ({s2_gamma_q, s2_w_q}),
-      .b_i  ({s2_t_q, FpOne}),
+      .a_i  ({s1_query_q.gamma, s1_query_q.w}),
+      .b_i  ({s1_query_q.t, FpOne}),
       .neg_i('0),
       .res_o(width)
   );
@@ -241,7 +245,7 @@ module krl_lod_gate
     sfu_req_o         = '0;
     sfu_req_o.valid   = valid_q[StageSfu];
     sfu_req_o.op      = KrlSfuRcp;
-    sfu_req_o.operand = s3_budget_q;
+    sfu_req_o.operand = group_budget_i[ctrl_q[StageSfu].group];
   end
 
   // Partial products of the scaled width
@@ -259,7 +263,7 @@ module krl_lod_gate
   assign width_mant = {1'b1, width_fields.fraction};
   assign part_lo = width_mant * sfu_rsp_i.mant[RcpSplitW-1:0];
   assign part_hi = width_mant * sfu_rsp_i.mant[SfuMantW-1:RcpSplitW];
-  assign exp_sum = exp_sum_t'(width_fields.exponent) - exp_sum_t'(Bias) + exp_sum_t'(sfu_rsp_i.exp);
+  assign exp_sum = exp_sum_t'(width_fields.exponent) + exp_sum_t'(sfu_rsp_i.exp);
 
   always_comb begin
     flags.width_pos   = width_fields.exponent != '0;
@@ -268,52 +272,51 @@ module krl_lod_gate
     flags.budget_bad  = sfu_rsp_i.is_inf;
   end
 
-  logic [PartLoW-1:0] s9_part_lo_q;
-  logic [PartHiW-1:0] s9_part_hi_q;
-  exp_sum_t s9_exp_sum_q;
-  scale_flags_t s9_flags_q;
+  logic [PartLoW-1:0] s8_part_lo_q;
+  logic [PartHiW-1:0] s8_part_hi_q;
+  exp_sum_t s8_exp_sum_q;
+  scale_flags_t s8_flags_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[StageWidth]) begin
-      s9_part_lo_q <= part_lo;
-      s9_part_hi_q <= part_hi;
-      s9_exp_sum_q <= exp_sum;
-      s9_flags_q   <= flags;
+      s8_part_lo_q <= part_lo;
+      s8_part_hi_q <= part_hi;
+      s8_exp_sum_q <= exp_sum;
+      s8_flags_q   <= flags;
     end
   end
 
   // Scaled width as a compare key
-  // The key holds a biased exponent wide enough for any width over any budget, the fraction
-  // truncated to FP32 length and a sticky bit, so a strict compare with an FP32 key is exact.
+  // The key holds the FP32 biased exponent, the fraction truncated to FP32 length and a sticky
+  // bit, so a strict compare with an FP32 key is exact. A width over budget outside the FP32
+  // exponent range is flagged below or above every error instead.
   logic [ProdW-1:0] product;
   logic [ProdFracW-1:0] prod_frac;
   exp_sum_t scaled_exp;
-  key_t scaled_key;
+  scaled_key_t scaled_key;
 
-  assign product = ProdW'(s9_part_lo_q) + (ProdW'(s9_part_hi_q) << RcpSplitW);
+  assign product = ProdW'(s8_part_lo_q) + (ProdW'(s8_part_hi_q) << RcpSplitW);
 
   always_comb begin
     if (product[ProdW-1]) begin
       prod_frac  = product[ProdFracW-1:0];
-      scaled_exp = s9_exp_sum_q + exp_sum_t'(1);
+      scaled_exp = s8_exp_sum_q + exp_sum_t'(1);
     end else begin
       prod_frac  = {product[ProdFracW-2:0], 1'b0};
-      scaled_exp = s9_exp_sum_q;
+      scaled_exp = s8_exp_sum_q;
     end
-    scaled_key = {
-      KeyExpW'(scaled_exp + exp_sum_t'(KeyExpBias)),
-      prod_frac[ProdFracW-1-:FracW],
-      |prod_frac[StickyW-1:0]
-    };
+    scaled_key.below = scaled_exp < 0;
+    scaled_key.above = scaled_exp > exp_sum_t'(ExpMax);
+    scaled_key.key = {scaled_exp[ExpW-1:0], prod_frac[ProdFracW-1-:FracW], |prod_frac[StickyW-1:0]};
   end
 
-  key_t s10_key_q;
-  scale_flags_t s10_flags_q;
+  scaled_key_t  s9_key_q;
+  scale_flags_t s9_flags_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[StageScale]) begin
-      s10_key_q   <= scaled_key;
-      s10_flags_q <= s9_flags_q;
+      s9_key_q   <= scaled_key;
+      s9_flags_q <= s8_flags_q;
     end
   end
 
@@ -344,8 +347,8 @@ module krl_lod_gate
   logic query_ok;
 
   assign error = table_row;
-  assign query_ok = ctrl_q[StageCompare].status == KrlQStOk && s10_flags_q.width_pos
-      && !s10_flags_q.budget_bad;
+  assign query_ok = ctrl_q[StageCompare].status == KrlQStOk && s9_flags_q.width_pos
+      && !s9_flags_q.budget_bad;
 
   always_comb begin
     for (int unsigned level = 0; level < NumLevels; level++) begin
@@ -357,25 +360,23 @@ module krl_lod_gate
       error_nan = (&error[level].exponent) && (|error[level].fraction);
       error_inf = (&error[level].exponent) && !(|error[level].fraction);
       error_zero = error[level].exponent == '0;
-      error_key = {
-        KeyExpW'(error[level].exponent) + KeyExpW'(KeyExpBias - Bias), error[level].fraction, 1'b0
-      };
-      above = s10_key_q > error_key;
+      error_key = {error[level].exponent, error[level].fraction, 1'b0};
+      above = s9_key_q.above || (!s9_key_q.below && s9_key_q.key > error_key);
       level_pass[level] = query_ok && LevelCountW'(level) < ctrl_q[StageCompare].levels
           && !error_nan;
       if (error[level].sign) begin
-        level_pass[level] &= !(error_inf && s10_flags_q.budget_zero);
+        level_pass[level] &= !(error_inf && s9_flags_q.budget_zero);
       end else begin
-        level_pass[level] &= !error_inf && (error_zero || s10_flags_q.scaled_inf || above);
+        level_pass[level] &= !error_inf && (error_zero || s9_flags_q.scaled_inf || above);
       end
     end
   end
 
-  logic [NumLevels-1:0] s11_pass_q;
+  logic [NumLevels-1:0] s10_pass_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[StageCompare]) begin
-      s11_pass_q <= level_pass;
+      s10_pass_q <= level_pass;
     end
   end
 
@@ -385,17 +386,21 @@ module krl_lod_gate
   always_comb begin
     pick = '0;
     for (int unsigned level = 0; level < NumLevels; level++) begin
-      if (s11_pass_q[level]) begin
+      if (s10_pass_q[level]) begin
         pick = LevelW'(level);
       end
     end
   end
 
+  logic [LevelW-1:0] pick_q;
   logic [LevelW-1:0] level_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[StagePick]) begin
-      level_q <= pick;
+      pick_q <= pick;
+    end
+    if (valid_q[StageLevel]) begin
+      level_q <= pick_q;
     end
   end
 

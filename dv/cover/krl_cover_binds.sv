@@ -95,29 +95,29 @@ bind krl_cone_update krl_cone_update_cover u_cover (
 );
 
 bind krl_lod_gate krl_lod_gate_cover #(
-    .Cfg    (Cfg),
-    .KeyW   (KeyW),
-    .KeyExpW(KeyExpW)
+    .Cfg (Cfg),
+    .KeyW(KeyW)
 ) u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .accept        (accept),
-    .query_w       (query_req_i.w),
-    .query_gamma   (query_req_i.gamma),
-    .query_t       (query_req_i.t),
-    .rsp_valid     (query_rsp_valid_o),
-    .rsp_level     (query_rsp_o.level),
-    .rsp_status    (query_rsp_o.status),
-    .pick_valid    (valid_q[StagePick]),
-    .pick_levels   (ctrl_q[StagePick].levels),
-    .pick_status   (ctrl_q[StagePick].status),
-    .pick          (pick),
-    .compare_valid (valid_q[StageCompare]),
-    .query_ok      (query_ok),
-    .scaled_inf    (s10_flags_q.scaled_inf),
-    .compare_levels(ctrl_q[StageCompare].levels),
-    .scaled_key    (s10_key_q),
-    .table_row     (table_row)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .accept         (accept),
+    .query_w        (query_req_i.w),
+    .query_gamma    (query_req_i.gamma),
+    .query_t        (query_req_i.t),
+    .rsp_valid      (query_rsp_valid_o),
+    .rsp_level      (query_rsp_o.level),
+    .rsp_status     (query_rsp_o.status),
+    .pick_valid     (valid_q[StagePick]),
+    .pick_levels    (ctrl_q[StagePick].levels),
+    .pick_status    (ctrl_q[StagePick].status),
+    .pick           (pick),
+    .compare_valid  (valid_q[StageCompare]),
+    .query_ok       (query_ok),
+    .scaled_inf     (s9_flags_q.scaled_inf),
+    .compare_levels (ctrl_q[StageCompare].levels),
+    .scaled_in_range(!s9_key_q.below && !s9_key_q.above),
+    .scaled_key     (s9_key_q.key),
+    .table_row      (table_row)
 );
 
 bind krl_top krl_top_cover #(

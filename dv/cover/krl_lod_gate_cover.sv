@@ -3,8 +3,7 @@ module krl_lod_gate_cover
   import krl_pkg::*;
 #(
     parameter krl_cfg_t Cfg = KrlCfgDefault,
-    parameter int unsigned KeyW = 34,
-    parameter int unsigned KeyExpW = 10,
+    parameter int unsigned KeyW = 32,
     localparam int unsigned NumLevels = Cfg.num_levels,
     localparam int unsigned LevelCountW = $clog2(Cfg.num_levels + 1)
 ) (
@@ -25,13 +24,12 @@ module krl_lod_gate_cover
     input logic                           query_ok,
     input logic                           scaled_inf,
     input logic         [LevelCountW-1:0] compare_levels,
+    input logic                           scaled_in_range,
     input logic         [       KeyW-1:0] scaled_key,
     input fp32_t        [  NumLevels-1:0] table_row
 );
 
   localparam int unsigned FracW = 23;
-  localparam int unsigned Bias = 127;
-  localparam int unsigned KeyExpBias = 1 << (KeyExpW - 1);
 
   // The sign does not change these classes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,14 +60,10 @@ module krl_lod_gate_cover
   always_comb begin
     for (int unsigned level = 0; level < NumLevels; level++) begin
       logic [KeyW-1:0] error_key;
-      error_key = {
-        KeyExpW'(table_row[level][30:23]) + KeyExpW'(KeyExpBias - Bias),
-        table_row[level][FracW-1:0],
-        1'b0
-      };
+      error_key = {table_row[level][30:23], table_row[level][FracW-1:0], 1'b0};
       level_tie[level] = LevelCountW'(level) < compare_levels && !table_row[level][31]
           && table_row[level][30:23] != '0 && !(&table_row[level][30:23])
-          && error_key == scaled_key;
+          && scaled_in_range && error_key == scaled_key;
     end
   end
 
