@@ -120,7 +120,8 @@ module krl_geom_attr
   ctx_t  ctx_in;
   size_t size_in;
 
-  // The feature fields of the row are used at the start of the phase only.
+  // The feature fields of the row are used at the start of the phase only, and
+  // the cone update takes gamma from the curvature term where there is one.
   always_comb begin
     ctx_in.info = in_i.info;
     ctx_in.cone = in_i.cone;
@@ -129,6 +130,9 @@ module krl_geom_attr
     ctx_in.cone.curv_dir = '0;
     ctx_in.cone.axis_b1 = '0;
     ctx_in.cone.axis_b2 = '0;
+    if (Cfg.en_curvature) begin
+      ctx_in.cone.gamma = '0;
+    end
     ctx_in.record_err = record_err;
     size_in.height = SizeW'(in_i.desc.height_m1) + 1'b1;
     size_in.width = SizeW'(in_i.desc.width_m1) + 1'b1;
