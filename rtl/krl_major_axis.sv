@@ -49,6 +49,15 @@ module krl_major_axis
   localparam int unsigned AxisFracW = 14;
   localparam logic signed [AxisW-1:0] AxisOne = AxisW'(1) <<< AxisFracW;
 
+  // A nonzero image has a squared length in [2^30, 2^33), so its rsqrt leaves
+  // exactly three shifts, and product bits below the smallest rounding bit are
+  // never read.
+  localparam int unsigned LengthMinLog = 2 * (FixW - 1);
+  localparam int unsigned ShiftMin = LogFracW - AxisFracW + LengthMinLog / 2;
+  localparam int unsigned NumShifts = 3;
+  localparam int unsigned ShiftSelW = 2;
+  localparam int unsigned KeptW = ProductW - (ShiftMin - 1);
+
   // Schedule in cycles after the hit is presented
   localparam int unsigned SopLat = 6;
   localparam int unsigned ImageCycle = 1;
@@ -174,34 +183,46 @@ module krl_major_axis
 
   // Scale by the mantissa, then shift by the exponent and round to s1.14
   typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [KeptW-1:0] kept_t;
 
-  product_t product_u_q, product_v_q;
-  logic [ShiftW-1:0] shift_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low product bits only carry into the kept ones
+  product_t product_u, product_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ShiftW-1:0] shift;
+  kept_t kept_u_q, kept_v_q;
+  logic [ShiftSelW-1:0] shift_select_q;
   logic zero_q;
+
+  assign product_u = fix_q[FixSlot].u * $signed({1'b0, sfu_rsp_i.mant});
+  assign product_v = fix_q[FixSlot].v * $signed({1'b0, sfu_rsp_i.mant});
+  assign shift = ShiftW'(LogFracW - AxisFracW) - ShiftW'(sfu_rsp_i.exp);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[ScaleCycle]) begin
-      product_u_q <= fix_q[FixSlot].u * $signed({1'b0, sfu_rsp_i.mant});
-      product_v_q <= fix_q[FixSlot].v * $signed({1'b0, sfu_rsp_i.mant});
-      shift_q     <= ShiftW'(LogFracW - AxisFracW) - ShiftW'(sfu_rsp_i.exp);
-      zero_q      <= fix_q[FixSlot].zero;
+      kept_u_q       <= product_u[ProductW-1:ShiftMin-1];
+      kept_v_q       <= product_v[ProductW-1:ShiftMin-1];
+      shift_select_q <= ShiftSelW'(shift - ShiftW'(ShiftMin));
+      zero_q         <= fix_q[FixSlot].zero;
     end
   end
 
-  function automatic logic [AxisW-1:0] to_axis(product_t product, logic [ShiftW-1:0] shift);
-    product_t rounded;
-    rounded = (product + (product_t'(1) <<< (shift - 1'b1))) >>> shift;
-    if (rounded > product_t'(AxisOne)) begin
+  // Rounding at bit ShiftMin + select - 1 of the product is rounding at bit
+  // select of the kept bits.
+  function automatic logic [AxisW-1:0] to_axis(kept_t kept, logic [ShiftSelW-1:0] select);
+    kept_t rounded;
+    rounded = (kept + (kept_t'(1) <<< select)) >>> (select + 1'b1);
+    if (rounded > kept_t'(AxisOne)) begin
       return AxisOne;
     end
-    if (rounded < -product_t'(AxisOne)) begin
+    if (rounded < -kept_t'(AxisOne)) begin
       return -AxisOne;
     end
     return AxisW'(rounded);
   endfunction
 
-  assign axis_u_o = zero_q ? AxisOne : to_axis(product_u_q, shift_q);
-  assign axis_v_o = zero_q ? '0 : to_axis(product_v_q, shift_q);
+  assign axis_u_o = zero_q ? AxisOne : to_axis(kept_u_q, shift_select_q);
+  assign axis_v_o = zero_q ? '0 : to_axis(kept_v_q, shift_select_q);
 
   // Response fields that the axis path does not read
   logic unused_rsp;
@@ -214,7 +235,8 @@ module krl_major_axis
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> sfu_rsp_i.valid);
   shift_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[Latency] && !zero_q |-> shift_q inside {[21 : 23]});
+    valid_q[ScaleCycle] && !fix_q[FixSlot].zero
+    |-> shift inside {[ShiftW'(ShiftMin) : ShiftW'(ShiftMin + NumShifts - 1)]});
 `endif
 
 endmodule
