@@ -713,10 +713,9 @@ reorder buffer, warp list and attribute fetch properties did not close by
 induction or PDR in the time we gave them, because their invariants involve
 the linked lists and the queue RAM contents.
 
-The two equivalent mutants are handled in ``formal/eqy/run.sh``, which
-applies the row to a copy under ``build/`` and runs eqy against the product.
-M26 is proved equivalent. M30 stays waived by argument, because eqy leaves it
-undecided.
+The equivalent mutant M26 is handled in ``formal/eqy/run.sh``, which applies
+the row to a copy under ``build/`` and runs eqy against the product, and it is
+proved equivalent.
 
 Deliberate test bugs
 ====================

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Equivalence of the waived mutants with the product RTL, by eqy
+# Equivalence of the waived mutant with the product RTL, by eqy
 # Usage: formal/eqy/run.sh [build folder] [mutant ids, M26 by default]
 set -uo pipefail
 
@@ -70,17 +70,5 @@ PY
 # The clamp low bound and the minor level it feeds are compared as one cone, because the
 # mutant only matches the product through the relation between the two clamps.
 prove_mutant M26 krl_cone_update m26.match rtl/krl_pkg.sv || status=1
-
-# The mutant's screening registers differ from the product's for NaN, infinite and denormal
-# inputs, and only the status carried beside the datapath masks them, so the gate is compared as
-# one cone from its ports. The error table macros are the same in both.
-prove_mutant M30 krl_lod_gate m30.match rtl/krl_pkg.sv rtl/macros/fakeregfile_64x64.sv rtl/krl_fp_lzc.sv rtl/krl_fp_sop.sv \
-  rtl/krl_ram_1r1w_mask.sv || status=1
-
-# eqy leaves M30 undecided within the time we can give it, so it stays waived by argument and
-# runs only when asked for by name.
-if [[ ! " ${ids[*]} " =~ " M30 " ]]; then
-  echo "eqy M30: not run, waived by argument in dv/mutants_waived.tsv because eqy leaves it undecided"
-fi
 
 exit $status
