@@ -1,12 +1,16 @@
 // Ready-tag pick for dispatch
 //
-// On odd cycles we pick one ready tag, a ready warp head if there is one and
-// any ready tag otherwise, each class from its own rotating pointer, and
-// register it. The pick is issued on the following even cycle, so the pick has
-// a stage to itself. Issue sets the dispatched bit before the next pick.
+// On odd cycles we pick one ready tag and register it, and issue it on the
+// following even cycle. Ready warp heads go oldest first: every cycle up to two
+// new ready heads (lowest and highest index) enter a queue, and the pick takes
+// the queue's front, or a new head directly when the queue is empty. With no
+// ready head we take any ready tag from a rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
-    localparam int unsigned TagW = $clog2(NumTags)
+    parameter int unsigned MaxHeads = NumTags,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1,
+    localparam int unsigned CountW = $clog2(MaxHeads + 1)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -17,29 +21,77 @@ module krl_dispatch #(
     output logic [   TagW-1:0] disp_tag_o
 );
 
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(MaxHeads - 1);
+
   logic [NumTags-1:0] head_ready;
-  logic [TagW-1:0] head_ptr_q;
-  logic [TagW-1:0] any_ptr_q;
-  logic head_found;
-  logic [TagW-1:0] head_tag;
-  logic any_found;
-  logic [TagW-1:0] any_tag;
-  logic pick_phase;
-  logic pick_valid_q;
-  logic [TagW-1:0] pick_tag_q;
+  logic [NumTags-1:0] seen_q;
+  logic [NumTags-1:0] new_heads;
+  logic [NumTags-1:0] new_heads_reversed;
+  logic               first_found;
+  logic [   TagW-1:0] first_tag;
+  logic               last_found;
+  logic [   TagW-1:0] last_index;
+  logic [   TagW-1:0] last_tag;
+  logic               second_found;
 
+  logic [   TagW-1:0] queue_q             [MaxHeads];
+  logic [  SlotW-1:0] read_slot_q;
+  logic [  SlotW-1:0] write_slot_q;
+  logic [  SlotW-1:0] write_slot_next;
+  logic [ CountW-1:0] count_q;
+  logic               queue_empty;
+
+  logic               pick_phase;
+  logic               pick_queue;
+  logic               pick_new;
+  logic               pick_any;
+  logic               pop;
+  logic               push_first;
+  logic               push_second;
+  logic [   TagW-1:0] push_first_tag;
+  logic [NumTags-1:0] push_vec;
+  logic [NumTags-1:0] pick_vec;
+
+  logic [   TagW-1:0] any_ptr_q;
+  logic               any_found;
+  logic [   TagW-1:0] any_tag;
+  logic               pick_valid_d;
+  logic [   TagW-1:0] pick_tag_d;
+  logic               pick_valid_q;
+  logic [   TagW-1:0] pick_tag_q;
+
+  // New ready heads
+  // A tag counts as seen once it is queued or picked, and stays seen while it
+  // is ready. A ready tag only stops being ready when it is dispatched.
   assign head_ready = ready_i & head_i;
+  assign new_heads  = head_ready & ~seen_q;
 
-  // Round-robin picks
-  krl_rr_pick #(
+  always_comb begin
+    for (int unsigned i = 0; i < NumTags; i++) begin
+      new_heads_reversed[i] = new_heads[NumTags-1-i];
+    end
+  end
+
+  krl_lowest_set #(
       .Width(NumTags)
-  ) u_head_pick (
-      .req_i  (head_ready),
-      .ptr_i  (head_ptr_q),
-      .found_o(head_found),
-      .index_o(head_tag)
+  ) u_first_new (
+      .vec_i  (new_heads),
+      .found_o(first_found),
+      .index_o(first_tag)
   );
 
+  krl_lowest_set #(
+      .Width(NumTags)
+  ) u_last_new (
+      .vec_i  (new_heads_reversed),
+      .found_o(last_found),
+      .index_o(last_index)
+  );
+
+  assign last_tag     = TagW'(NumTags - 1) - last_index;
+  assign second_found = last_found && last_tag != first_tag;
+
+  // Any ready tag
   krl_rr_pick #(
       .Width(NumTags)
   ) u_any_pick (
@@ -50,25 +102,85 @@ module krl_dispatch #(
   );
 
   // Pick on odd cycles, issue on even ones
-  assign pick_phase = phase_i;
+  assign pick_phase  = phase_i;
+  assign queue_empty = count_q == '0;
+  assign pick_queue  = pick_phase && !queue_empty;
+  assign pick_new    = pick_phase && queue_empty && first_found;
+  assign pick_any    = pick_phase && queue_empty && !first_found && any_found;
+  assign pop         = pick_queue;
 
+  always_comb begin
+    pick_valid_d = pick_queue || pick_new || pick_any;
+    pick_tag_d   = any_tag;
+    if (pick_queue) begin
+      pick_tag_d = queue_q[read_slot_q];
+    end else if (pick_new) begin
+      pick_tag_d = first_tag;
+    end
+  end
+
+  // Queue pushes, the first new head unless picked directly
+  assign push_first     = pick_new ? second_found : first_found;
+  assign push_second    = !pick_new && second_found;
+  assign push_first_tag = pick_new ? last_tag : first_tag;
+
+  always_comb begin
+    push_vec = '0;
+    pick_vec = '0;
+    if (push_first) begin
+      push_vec[push_first_tag] = 1'b1;
+    end
+    if (push_second) begin
+      push_vec[last_tag] = 1'b1;
+    end
+    pick_vec[pick_tag_d] = pick_valid_d;
+  end
+
+  assign write_slot_next = (write_slot_q == LastSlot) ? '0 : write_slot_q + SlotW'(1);
+
+  always_ff @(posedge clk_i) begin
+    if (push_first) begin
+      queue_q[write_slot_q] <= push_first_tag;
+    end
+    if (push_second) begin
+      queue_q[write_slot_next] <= last_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q  <= '0;
+      write_slot_q <= '0;
+      count_q      <= '0;
+      seen_q       <= '0;
+    end else begin
+      if (pop) begin
+        read_slot_q <= (read_slot_q == LastSlot) ? '0 : read_slot_q + SlotW'(1);
+      end
+      if (push_second) begin
+        write_slot_q <= (write_slot_next == LastSlot) ? '0 : write_slot_next + SlotW'(1);
+      end else if (push_first) begin
+        write_slot_q <= write_slot_next;
+      end
+      count_q <= count_q + CountW'(push_first) + CountW'(push_second) - CountW'(pop);
+      seen_q  <= (seen_q | push_vec | pick_vec) & ready_i;
+    end
+  end
+
+  // Pick register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_tag_q   <= '0;
-      head_ptr_q   <= '0;
       any_ptr_q    <= '0;
-    end else if (pick_phase) begin
-      pick_valid_q <= head_found | any_found;
-      if (head_found) begin
-        pick_tag_q <= head_tag;
-        head_ptr_q <= head_tag + TagW'(1);
-      end else if (any_found) begin
-        pick_tag_q <= any_tag;
-        any_ptr_q  <= any_tag + TagW'(1);
-      end
     end else begin
-      pick_valid_q <= 1'b0;
+      pick_valid_q <= pick_valid_d;
+      if (pick_valid_d) begin
+        pick_tag_q <= pick_tag_d;
+      end
+      if (pick_any) begin
+        any_ptr_q <= any_tag + TagW'(1);
+      end
     end
   end
 
@@ -77,37 +189,103 @@ module krl_dispatch #(
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [NumTags-1:0] head_ready_q;
+  logic [NumTags-1:0] disp_vec;
+  logic [NumTags-1:0] disp_vec_q;
+  logic [NumTags-1:0] queued_q;
+  logic [NumTags-1:0] passed_q;
+  logic [NumTags-1:0] older_heads;
+
+  always_comb begin
+    disp_vec = '0;
+    disp_vec[disp_tag_o] = disp_valid_o;
+  end
+
+  // Queue contents, and heads that newer heads may have overtaken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= '0;
+      disp_vec_q   <= '0;
+      queued_q     <= '0;
+      passed_q     <= '0;
+    end else begin
+      head_ready_q <= head_ready;
+      disp_vec_q   <= disp_vec;
+      if (pop) begin
+        queued_q[queue_q[read_slot_q]] <= 1'b0;
+      end
+      if (push_first) begin
+        queued_q[push_first_tag] <= 1'b1;
+      end
+      if (push_second) begin
+        queued_q[last_tag] <= 1'b1;
+      end
+      passed_q <= (passed_q | (new_heads & ~push_vec & ~pick_vec)) & head_ready;
+    end
+  end
+
   disp_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> !phase_i);
   disp_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |=> !disp_valid_o);
   pick_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_phase && (head_found || any_found) |-> ready_i[head_found ? head_tag : any_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_d |-> ready_i[pick_tag_d]);
   head_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_phase && |head_ready |-> head_found && head_i[head_tag]);
+    pick_phase && |head_ready |-> pick_valid_d && head_i[pick_tag_d]);
+  head_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_ready_q & ~head_ready & ~disp_vec_q) == '0);
+  queue_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(count_q) + 32'(push_first) + 32'(push_second) <= MaxHeads + 32'(pop));
+  queue_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == $countones(queued_q));
+  queue_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_vec & queued_q) == '0);
+  queue_heads_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & ~head_ready) == '0);
+  queue_front_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !queue_empty |-> queued_q[queue_q[read_slot_q]]);
+  seen_heads_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_phase |-> (head_ready & seen_q & ~queued_q) == '0);
 
-  // A ready head waits at most one pick per other tag, two cycles each
-  localparam int unsigned HeadWaitMax = 2 * NumTags;
+  // Cycles each tag has waited as a ready head
+  // A head left behind in the new-head set can be overtaken by newer heads
+  // while at most two enter the queue per cycle, so the bound allows one pick
+  // per other head in the queue and half as many again.
+  localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned HeadWaitW = $clog2(HeadWaitMax + 2);
 
-  for (genvar t = 0; t < NumTags; t++) begin : gen_head_wait
-    logic [HeadWaitW-1:0] wait_q;
+  logic [HeadWaitW-1:0] wait_q[NumTags];
 
+  for (genvar t = 0; t < NumTags; t++) begin : gen_head_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wait_q <= '0;
-      end else if (!head_ready[t] || (disp_valid_o && disp_tag_o == TagW'(t))) begin
-        wait_q <= '0;
-      end else if (32'(wait_q) <= HeadWaitMax) begin
-        wait_q <= wait_q + 1'b1;
+        wait_q[t] <= '0;
+      end else if (!head_ready[t] || disp_vec[t]) begin
+        wait_q[t] <= '0;
+      end else if (32'(wait_q[t]) <= HeadWaitMax) begin
+        wait_q[t] <= wait_q[t] + 1'b1;
       end
     end
 
     head_wait_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q) <= HeadWaitMax);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[t]) <= HeadWaitMax);
   end
+
+  // Oldest first, except for heads overtaken in the new-head set
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      older_heads[t] = head_ready[t] && !passed_q[t] && wait_q[t] > wait_q[pick_tag_d];
+    end
+  end
+
+  head_oldest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pick_queue || pick_new) |-> older_heads == '0);
 `endif
 
 endmodule

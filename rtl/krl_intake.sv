@@ -251,7 +251,8 @@ module krl_intake
 
   // Dispatch pick
   krl_dispatch #(
-      .NumTags(NumTags)
+      .NumTags (NumTags),
+      .MaxHeads((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags)
   ) u_dispatch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -187,7 +187,8 @@ module tb_krl_intake;
   int         warp_list          [          NumWarps] [$];
   int         free_count;
   int         free_count_prev;
-  int         head_ptr;
+  int         head_queue         [                 $];
+  bit         [NumTags-1:0] head_seen;
   int         any_ptr;
   bit         exp_disp_valid;
   int         exp_disp_tag;
@@ -355,7 +356,8 @@ module tb_krl_intake;
     foreach (warp_list[w]) warp_list[w].delete();
     free_count = NumTags;
     free_count_prev = NumTags;
-    head_ptr = 0;
+    head_queue.delete();
+    head_seen = '0;
     any_ptr = 0;
     exp_disp_valid = 1'b0;
     exp_info_valid = 1'b0;
@@ -565,10 +567,17 @@ module tb_krl_intake;
     return Never;
   endfunction
 
-  // Pick model for odd cycles
+  // Pick model, every cycle
+  // Ready heads queue in the order they became ready heads. Of those that
+  // appear in one cycle, or are still waiting to enter, the lowest and highest
+  // tags enter each cycle. Odd cycles pick the queue front, else the lowest
+  // new head, which then leaves only the highest to enter, else any ready tag
+  // round-robin.
   task automatic model_pick();
     bit [NumTags-1:0] ready;
     bit [NumTags-1:0] heads;
+    bit [NumTags-1:0] fresh;
+    int new_tags[$];
     int pick;
     int count;
     ready = '0;
@@ -577,31 +586,51 @@ module tb_krl_intake;
       ready[t] = pickable(t, cyc);
       if (ready[t]) count++;
     end
-    for (int t = 0; t < NumTags; t++) begin
-      if (ready[t] && tm[t].ready_cyc == Never) begin
-        tm[t].ready_cyc = cyc;
-        tm[t].ready_disp_count = disp_count;
-        tm[t].ready_alone = count == 1;
-      end
-      if (ready[t] && warp_head[t] && tm[t].head_disp_count == Never) begin
-        tm[t].head_disp_count = disp_count;
-      end
-    end
     heads = ready & warp_head;
-    if (heads != 0) begin
-      pick = rr_first(heads, head_ptr);
-      head_ptr = (pick + 1) % NumTags;
-    end else if (ready != 0) begin
-      pick = rr_first(ready, any_ptr);
-      any_ptr = (pick + 1) % NumTags;
-    end else begin
-      pick = Never;
+    fresh = heads & ~head_seen;
+    for (int t = 0; t < NumTags; t++) begin
+      if (fresh[t]) new_tags.push_back(t);
     end
+
+    pick = Never;
+    if (phase) begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (ready[t] && tm[t].ready_cyc == Never) begin
+          tm[t].ready_cyc = cyc;
+          tm[t].ready_disp_count = disp_count;
+          tm[t].ready_alone = count == 1;
+        end
+        if (heads[t] && tm[t].head_disp_count == Never) begin
+          tm[t].head_disp_count = disp_count;
+        end
+      end
+      if (head_queue.size() != 0) begin
+        pick = head_queue.pop_front();
+      end else if (new_tags.size() != 0) begin
+        pick = new_tags.pop_front();
+      end else if (ready != 0) begin
+        pick = rr_first(ready, any_ptr);
+        any_ptr = (pick + 1) % NumTags;
+      end
+    end
+
+    if (new_tags.size() != 0 && !(pick != Never && fresh[pick])) begin
+      head_queue.push_back(new_tags.pop_front());
+      head_seen[head_queue[$]] = 1'b1;
+    end
+    if (new_tags.size() != 0) begin
+      head_queue.push_back(new_tags.pop_back());
+      head_seen[head_queue[$]] = 1'b1;
+    end
+    if (head_queue.size() > NumWarps) fail("head queue deeper than the warp count");
+
     if (pick != Never) begin
+      head_seen[pick] = 1'b1;
       exp_disp_valid = 1'b1;
       exp_disp_tag   = pick;
       record_wait(pick, heads[pick]);
     end
+    head_seen &= ready;
   endtask
 
   task automatic record_wait(int t, bit head);
@@ -727,7 +756,7 @@ module tb_krl_intake;
     end else begin
       check_cycle();
       first_after_reset = 1'b0;
-      if (phase) model_pick();
+      model_pick();
       if (cfg.name == "throughput" && test_cyc < cfg.cycles) begin
         throughput_cycles++;
         if (hit_req_valid && hit_req_ready) throughput_accepts++;
