@@ -111,11 +111,25 @@ buffer becomes the pre-picked tag at once, without a pass through the bitmap,
 and the next even cycle can accept a hit with it. Per tag we keep allocated, position done, record
 done, descriptor done and dispatched bits, plus the error flags. A tag is
 ready when the first four are set and the fifth is not. The dispatcher picks
-on odd cycles and issues on even ones, ready warp heads first (round-robin by
-tag index) and otherwise any ready tag from a second rotating pointer. The
+on odd cycles and issues on even ones. Ready warp heads go first and oldest
+first, by the cycle in which each became a ready head, and only when no head
+is ready does a second rotating pointer pick any ready tag. The
 record-done event feeds the pick directly, because it is normally the last of
 the three, so a tag whose RLAST arrives while the dispatcher is idle leaves one
 or two cycles later.
+
+The age order is kept by a queue of head tags, one entry per warp, since a
+warp has at most one head and a ready head stays ready until it is dispatched.
+Each cycle the two new ready heads with the lowest and highest tag enter the
+queue, and the pick takes the queue's front. When the queue is empty the pick
+takes the lowest new head directly, so an idle dispatcher loses no cycle to
+the queue. Usually at most two heads become ready in a cycle (an RLAST and a
+retire that promotes the next tag of a warp), but a descriptor fill can
+resolve many at once. Those that do not fit wait a cycle or more, and newer
+heads with a lower or higher tag can enter ahead of them. For example, if a
+fill makes tags 3, 9, 14 and 20 ready heads together, 3 and 20 enter first,
+and if tag 1 becomes a ready head in the next cycle, 1 and 14 enter then,
+ahead of 9.
 
 At dispatch the cone table row, the record and the descriptor are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd

@@ -120,7 +120,7 @@ Unit testbenches
      - What it checks
    * - ``intake``
      - Screening, tag allocation and free, the ready rule with events in any
-       order, the dispatcher's priority and its wait bounds.
+       order, and every dispatch against a model of the head queue.
    * - ``attr_fetch``
      - The AXI master against a slave with reordering, interleaving, stalls
        and errors, every record read back, and the RAM wrapper in both forms.
@@ -682,10 +682,15 @@ reaches its interesting states, so that the constraints are not vacuous.
        set of tags not in use, and a free tag is offered within two cycles.
      - Full proof (PDR)
    * - Dispatch
-     - A ready warp head is dispatched within 2 × num_tags cycles (16 at 8
-       tags), one head pick per other tag. The cover run reaches 16, so the
-       bound is exact.
-     - Full proof (PDR)
+     - A ready warp head is dispatched within two cycles per possible ready
+       head, that is 4 cycles with the 2 warps of the formal configuration
+       and 8 cycles in a second run that allows 4 ready heads. Both cover
+       runs reach their bound, so it is exact, and the second also reaches
+       three new heads in one cycle. The harness constrains every tag (a
+       ready tag stays ready and a ready head stays a head until dispatched,
+       and dispatch clears ready), and its queue invariants read the
+       dispatcher's registers by hierarchical name.
+     - Full proof (k-induction, depth 12)
    * - Descriptor cache
      - Each entry's pin count equals the tags pinned on it, no pinned or
        pending entry is allocated, at most one live entry per texture, every

@@ -14,6 +14,8 @@ proofs="tag_alloc prove
 tag_alloc cover
 dispatch prove
 dispatch cover
+dispatch prove_heads4
+dispatch cover_heads4
 desc_cache prove
 desc_cache cover
 warp_lists bmc
@@ -28,8 +30,8 @@ run_one() {
   local sby="$root/formal/$unit/$unit.sby"
   local work="$out/${unit}_$task"
   local depth kind start end verdict
-  depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" "$sby")
-  case $task in
+  depth=$(sed -n "s/^${task%%_*}: depth \([0-9]*\)$/\1/p" "$sby")
+  case ${task%%_*} in
     prove) kind="full proof" ;;
     bmc) kind="bounded at depth $depth" ;;
     cover) kind="cover to depth $depth" ;;

@@ -34,7 +34,7 @@ module krl_dispatch #(
   logic [   TagW-1:0] last_tag;
   logic               second_found;
 
-  logic [   TagW-1:0] queue_q             [MaxHeads];
+  logic [   TagW-1:0] queue_q            [MaxHeads];
   logic [  SlotW-1:0] read_slot_q;
   logic [  SlotW-1:0] write_slot_q;
   logic [  SlotW-1:0] write_slot_next;
@@ -253,9 +253,9 @@ module krl_dispatch #(
     pick_phase |-> (head_ready & seen_q & ~queued_q) == '0);
 
   // Cycles each tag has waited as a ready head
-  // A head left behind in the new-head set can be overtaken by newer heads
-  // while at most two enter the queue per cycle, so the bound allows one pick
-  // per other head in the queue and half as many again.
+  // A head left behind in the new-head set can be overtaken by newer heads,
+  // so we allow half as many picks again as there are other heads. The formal
+  // harness proves the tighter two cycles per head for up to four heads.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned HeadWaitW = $clog2(HeadWaitMax + 2);
 

@@ -1,18 +1,22 @@
 [tasks]
-prove
-cover
+prove base
+cover base
+prove_heads4 prove heads4
+cover_heads4 cover heads4
 
 [options]
 prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_dispatch.sv krl_dispatch_formal.sv --top krl_dispatch_formal
+base: read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_dispatch.sv krl_dispatch_formal.sv --top krl_dispatch_formal
+heads4: read_slang -D SYNTHESIS -D KRL_FORMAL_HEADS=4 krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_dispatch.sv krl_dispatch_formal.sv --top krl_dispatch_formal
 prep -top krl_dispatch_formal
 
 [files]

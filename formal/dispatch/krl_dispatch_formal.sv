@@ -5,6 +5,11 @@ module krl_dispatch_formal
 #(
     parameter krl_cfg_t Cfg = KrlCfgFormal,
     localparam int unsigned NumTags = Cfg.num_tags,
+`ifdef KRL_FORMAL_HEADS
+    localparam int unsigned MaxHeads = `KRL_FORMAL_HEADS,
+`else
+    localparam int unsigned MaxHeads = (Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags,
+`endif
     localparam int unsigned TagW = tag_w(Cfg)
 ) (
     input logic               clk_i,
@@ -14,15 +19,16 @@ module krl_dispatch_formal
     input logic [NumTags-1:0] head_i
 );
 
-  // A ready warp head waits at most one pick per other tag, two cycles each, plus its own issue
-  localparam int unsigned HeadWaitMax = 2 * NumTags;
+  // A ready warp head waits at most one pick per other ready head, two cycles each
+  localparam int unsigned HeadWaitMax = 2 * MaxHeads;
   localparam int unsigned WaitW = $clog2(HeadWaitMax + 2);
 
   logic            disp_valid;
   logic [TagW-1:0] disp_tag;
 
   krl_dispatch #(
-      .NumTags(NumTags)
+      .NumTags (NumTags),
+      .MaxHeads(MaxHeads)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -60,29 +66,37 @@ module krl_dispatch_formal
   assign watch_wait = ready_i[watch_tag] && head_i[watch_tag] && !watch_disp;
 
   // Previous cycle
-  logic phase_q;
-  logic watch_ready_q;
-  logic watch_head_q;
-  logic watch_disp_q;
+  logic               phase_q;
+  logic [NumTags-1:0] ready_q;
+  logic [NumTags-1:0] head_q;
+  logic [NumTags-1:0] disp_vec;
+  logic [NumTags-1:0] disp_vec_q;
 
-  always_ff @(posedge clk_i) begin
-    phase_q       <= phase_i;
-    watch_ready_q <= ready_i[watch_tag];
-    watch_head_q  <= head_i[watch_tag];
-    watch_disp_q  <= watch_disp;
+  always_comb begin
+    disp_vec = '0;
+    disp_vec[disp_tag] = disp_valid;
   end
 
-  // Intake and warp list rules for the watched tag: the phase bit toggles, a ready tag stays
-  // ready and a head stays a head until it is dispatched, and dispatch clears ready.
+  always_ff @(posedge clk_i) begin
+    phase_q    <= phase_i;
+    ready_q    <= ready_i;
+    head_q     <= head_i;
+    disp_vec_q <= disp_vec;
+  end
+
+  // Intake and warp list rules for every tag: the phase bit toggles, a ready tag stays ready and
+  // a ready head stays a head until it is dispatched, dispatch clears ready, and every warp has
+  // at most one head.
   phase_toggle_m :
   assume property (@(posedge clk_i) !started_q || phase_i != phase_q);
   ready_held_m :
-  assume property (@(posedge clk_i) !started_q || !watch_ready_q || watch_disp_q || ready_i[watch_tag]);
+  assume property (@(posedge clk_i) !started_q || (ready_q & ~disp_vec_q & ~ready_i) == '0);
   head_held_m :
-  assume property (@(posedge clk_i)
-    !started_q || !watch_ready_q || !watch_head_q || watch_disp_q || head_i[watch_tag]);
+  assume property (@(posedge clk_i) !started_q || (ready_q & head_q & ~disp_vec_q & ~head_i) == '0);
   ready_cleared_m :
-  assume property (@(posedge clk_i) !started_q || !watch_disp_q || !ready_i[watch_tag]);
+  assume property (@(posedge clk_i) !started_q || (disp_vec_q & ready_i) == '0);
+  head_count_m :
+  assume property (@(posedge clk_i) $countones(ready_i & head_i) <= MaxHeads);
 
   // Cycles the watched tag has waited as a ready head
   logic [WaitW-1:0] wait_q;
@@ -98,11 +112,71 @@ module krl_dispatch_formal
   end
 
   // Properties
+  disp_ready_a :
+  assert property (@(posedge clk_i) !rst_ni || !disp_valid || ready_i[disp_tag]);
   head_wait_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= HeadWaitMax);
+
+  // Queue invariants, which help the proof and read the dispatcher's own state
+  localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1;
+
+  logic [NumTags-1:0] queued;
+  logic [NumTags-1:0] pick_vec_q;
+  logic [SlotW:0] write_slot;
+
+  always_comb begin
+    queued = '0;
+    for (int unsigned i = 0; i < MaxHeads; i++) begin
+      logic [SlotW:0] slot;
+      slot = (SlotW + 1)'(u_dut.read_slot_q) + (SlotW + 1)'(i);
+      if (32'(slot) >= MaxHeads) begin
+        slot = slot - (SlotW + 1)'(MaxHeads);
+      end
+      if (i < 32'(u_dut.count_q)) begin
+        queued[u_dut.queue_q[slot[SlotW-1:0]]] = 1'b1;
+      end
+    end
+    pick_vec_q = '0;
+    pick_vec_q[u_dut.pick_tag_q] = u_dut.pick_valid_q;
+    write_slot = (SlotW + 1)'(u_dut.read_slot_q) + (SlotW + 1)'(u_dut.count_q);
+    if (32'(write_slot) >= MaxHeads) begin
+      write_slot = write_slot - (SlotW + 1)'(MaxHeads);
+    end
+  end
+
+  count_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.count_q) <= MaxHeads);
+  slot_range_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || (32'(u_dut.read_slot_q) < MaxHeads && 32'(u_dut.write_slot_q) < MaxHeads));
+  write_slot_a :
+  assert property (@(posedge clk_i) !rst_ni || (SlotW + 1)'(u_dut.write_slot_q) == write_slot);
+  queue_distinct_a :
+  assert property (@(posedge clk_i) !rst_ni || $countones(queued) == 32'(u_dut.count_q));
+  queue_ready_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !started_q || (queued & ~(ready_q & head_q & ~disp_vec_q)) == '0);
+  queue_seen_a :
+  assert property (@(posedge clk_i) !rst_ni || (queued & ~u_dut.seen_q) == '0);
+  seen_ready_a :
+  assert property (@(posedge clk_i) !rst_ni || !started_q || (u_dut.seen_q & ~ready_q) == '0);
+  seen_accounted_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || (u_dut.seen_q & ~queued & ~pick_vec_q & ~disp_vec_q) == '0);
+  pick_ready_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !u_dut.pick_valid_q ||
+      (ready_q[u_dut.pick_tag_q] && !disp_vec_q[u_dut.pick_tag_q] && phase_q &&
+       !queued[u_dut.pick_tag_q]));
 
   // The bound is reached
   head_wait_c :
   cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == HeadWaitMax);
+
+  // More new heads than enter the queue in one cycle
+  if (MaxHeads > 2) begin : gen_burst_cover
+    head_burst_c :
+    cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
+  end
 
 endmodule

@@ -69,6 +69,8 @@ module tb_krl_intake;
     bit err;
   } pending_t;
 
+  typedef bit [NumTags-1:0] tag_vec_t;
+
   typedef struct {
     int               tag;
     logic [AddrW-1:0] addr;
@@ -188,7 +190,7 @@ module tb_krl_intake;
   int         free_count;
   int         free_count_prev;
   int         head_queue         [                 $];
-  bit         [NumTags-1:0] head_seen;
+  tag_vec_t   head_seen;
   int         any_ptr;
   bit         exp_disp_valid;
   int         exp_disp_tag;
@@ -627,7 +629,7 @@ module tb_krl_intake;
     if (pick != Never) begin
       head_seen[pick] = 1'b1;
       exp_disp_valid = 1'b1;
-      exp_disp_tag   = pick;
+      exp_disp_tag = pick;
       record_wait(pick, heads[pick]);
     end
     head_seen &= ready;
