@@ -123,8 +123,8 @@ warp has at most one head and a ready head stays ready until it is dispatched.
 Each cycle the two new ready heads with the lowest and highest tag enter the
 queue, and the pick takes the queue's front. When the queue is empty the pick
 takes the lowest new head directly, so an idle dispatcher loses no cycle to
-the queue. Usually at most two heads become ready in a cycle (an RLAST and a
-retire that promotes the next tag of a warp), but a descriptor fill can
+the queue. An RLAST, a position result and a retire that promotes the next
+tag of a warp each make at most one new ready head, but a descriptor fill can
 resolve many at once. Those that do not fit wait a cycle or more, and newer
 heads with a lower or higher tag can enter ahead of them. For example, if a
 fill makes tags 3, 9, 14 and 20 ready heads together, 3 and 20 enter first,
