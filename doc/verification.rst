@@ -93,11 +93,17 @@ cycle 1.
        table, and hits between the writes the intermediate or the new one.
    * - ``latency``
      - Response time beyond the read latency for descriptor hits, one hit at
-       a time.
+       a time. The warm-up fetches every texture the test uses. Only hits
+       that the limit covers are measured: descriptor filled before the
+       accept, no older hit of the warp unanswered and the texture unit ready
+       until the response, as the ports show them. The others are counted by
+       reason, and at least half the hits must be measured. Hits accepted one
+       at a time with at most 8 unanswered must also take the next AXI ID in
+       turn, which checks the tag allocation order.
    * - ``latency_warps``
-     - The same limit with 4, 12 and 32 warps each holding one descriptor
-       hit, so that every hit is at its warp's head while others compete
-       for dispatch.
+     - The same limit and checks with 4, 12 and 32 warps each holding one
+       descriptor hit, so that every hit is at its warp's head while others
+       compete for dispatch.
    * - ``throughput``, ``throughput_burst``
      - Sustained hit rate with interleaved warps and with back-to-back lanes
        of one warp. Each run also prints the even cycles without an accept by
