@@ -61,8 +61,11 @@ synth:
 pnr:
 	syn/pnr.sh $(BUILD)/pnr
 
+# GLS_NETLIST picks another netlist of krl_top, e.g. one synthesized with SYNTH_HIERARCHICAL=1
+GLS_NETLIST ?= $(BUILD)/synth/flow/results/asap7/krl_top/base/1_2_yosys.v
+
 gls:
-	syn/gls.sh $(BUILD)/gls $(BUILD)/synth/flow/results/asap7/krl_top/base/1_2_yosys.v
+	syn/gls.sh $(BUILD)/gls $(GLS_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

@@ -3,15 +3,23 @@
 // Reset of the krl_top netlist from an unknown state
 module krl_gls_reset_tb;
 
-  localparam int unsigned NumControls = 10;
-  localparam int unsigned UnknownCycles = 2;
-  localparam int unsigned ResetCycles = 4;
-  localparam int unsigned RunCycles = 12;
+  localparam real HalfPeriod = 1.25;
+  localparam real DriveDelay = 0.1;
+  localparam int UnknownCycles = 2;
+  localparam int ResetCycles = 4;
+  localparam int RunCycles = 12;
+
+  localparam logic [11:0] FeaturesAddr = 12'h004;
+  localparam int GateBit = 2;
+  localparam int NumCycles = ResetCycles + RunCycles;
 
   logic clk = 1'b0;
   logic rst_n = 1'bx;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic [11:0] paddr = '0;
 
-  always #1.25 clk = ~clk;
+  always #(HalfPeriod) clk = ~clk;
 
   wire hit_req_ready;
   wire hit_rsp_valid;
@@ -23,9 +31,10 @@ module krl_gls_reset_tb;
   wire desc_rready;
   wire pready;
   wire pslverr;
+  wire [31:0] prdata;
 
   // Every valid and select is held low and the data inputs at zero, so only
-  // the flops start unknown.
+  // the flops and the register files start unknown.
   krl_top dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -74,58 +83,132 @@ module krl_gls_reset_tb;
       .desc_rdata_i     ('0),
       .desc_rresp_i     ('0),
       .desc_rlast_i     (1'b0),
-      .psel_i           (1'b0),
-      .penable_i        (1'b0),
+      .psel_i           (psel),
+      .penable_i        (penable),
       .pwrite_i         (1'b0),
-      .paddr_i          ('0),
+      .paddr_i          (paddr),
       .pwdata_i         ('0),
       .pstrb_i          ('0),
       .pprot_i          ('0),
       .pready_o         (pready),
-      .prdata_o         (),
+      .prdata_o         (prdata),
       .pslverr_o        (pslverr)
   );
 
-  wire [NumControls-1:0] controls = {
-    hit_req_ready,
-    hit_rsp_valid,
-    query_ready,
-    query_rsp_valid,
-    attr_arvalid,
-    attr_rready,
-    desc_arvalid,
-    desc_rready,
-    pready,
-    pslverr
-  };
+  // Samples
+  // Row c holds the ports in cycle c - ResetCycles, so negative cycles are in
+  // reset and cycle 0 is the first cycle after it.
+  typedef struct packed {
+    logic hit_req_ready;
+    logic hit_rsp_valid;
+    logic query_ready;
+    logic query_rsp_valid;
+    logic attr_arvalid;
+    logic attr_rready;
+    logic desc_arvalid;
+    logic desc_rready;
+    logic pready;
+    logic pslverr;
+  } ports_t;
 
-  int unsigned unknown = 0;
-  int edges;
+  ports_t samples[NumCycles];
+  logic gate_built;
+  int errors = 0;
 
-  // Sampled at each falling edge from the second cycle of reset on. The first
-  // column counts rising edges since rst_ni rose, and is negative in reset.
+  function automatic string bit_text(input logic value);
+    return $sformatf("%b", value);
+  endfunction
+
+  task automatic expect_port(input int cycle, input string name, input logic seen,
+                             input logic expected);
+    if (seen !== expected) begin
+      $display("FAIL reset: cycle %0d, %s is %b, expected %b", cycle, name, seen, expected);
+      errors++;
+    end
+  endtask
+
+  // Expected values
+  // The readies open as the specification's reset table gives. Without the
+  // gate the query port stays closed. Nothing is requested, so every valid and
+  // PSLVERR stay low.
+  task automatic check_ports(input int cycle, input ports_t seen);
+    logic port_open;
+    port_open = cycle >= 1;
+    expect_port(cycle, "hit_req_ready_o", seen.hit_req_ready, cycle >= 2 && cycle % 2 == 0);
+    expect_port(cycle, "query_ready_o", seen.query_ready, port_open && gate_built);
+    expect_port(cycle, "pready_o", seen.pready, port_open);
+    expect_port(cycle, "attr_rready_o", seen.attr_rready, port_open);
+    expect_port(cycle, "desc_rready_o", seen.desc_rready, port_open);
+    expect_port(cycle, "hit_rsp_valid_o", seen.hit_rsp_valid, 1'b0);
+    expect_port(cycle, "query_rsp_valid_o", seen.query_rsp_valid, 1'b0);
+    expect_port(cycle, "attr_arvalid_o", seen.attr_arvalid, 1'b0);
+    expect_port(cycle, "desc_arvalid_o", seen.desc_arvalid, 1'b0);
+    expect_port(cycle, "pslverr_o", seen.pslverr, 1'b0);
+  endtask
+
+  // Build features
+  // The netlist has no parameters, so the build is read from FEATURES after
+  // the sampled cycles.
+  task automatic read_features();
+    @(posedge clk);
+    #(DriveDelay);
+    psel  = 1'b1;
+    paddr = FeaturesAddr;
+    @(posedge clk);
+    #(DriveDelay);
+    penable = 1'b1;
+    do @(negedge clk); while (pready !== 1'b1 && rst_n);
+    if ($isunknown(prdata) || pslverr !== 1'b0) begin
+      $display("FAIL reset: FEATURES read returns %h with PSLVERR %b", prdata, pslverr);
+      errors++;
+    end
+    gate_built = prdata[GateBit];
+    @(posedge clk);
+    #(DriveDelay);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Sequence
+  // Reset falls and rises just after a rising edge, as a synchronous release
+  // does. The ports are sampled at each falling edge, from the first cycle of
+  // reset on.
   initial begin
-    $display(
-        "edges rst_ni hit_req_ready hit_rsp_valid query_ready query_rsp_valid attr_arvalid attr_rready desc_arvalid desc_rready pready pslverr");
-    repeat (UnknownCycles) @(negedge clk);
-    rst_n = 1'b0;
-    @(negedge clk);
-    for (int cycle = 1; cycle < ResetCycles + RunCycles; cycle++) begin
-      if (cycle == ResetCycles) begin
-        rst_n = 1'b1;
+    $display("cycle rst_ni hit_req_ready hit_rsp_valid query_ready query_rsp_valid",
+             " attr_arvalid attr_rready desc_arvalid desc_rready pready pslverr");
+    repeat (UnknownCycles) @(posedge clk);
+    #(DriveDelay) rst_n = 1'b0;
+    for (int row = 0; row < NumCycles; row++) begin
+      if (row > 0) begin
+        @(posedge clk);
+        if (row == ResetCycles) #(DriveDelay) rst_n = 1'b1;
       end
       @(negedge clk);
-      edges = cycle < int'(ResetCycles) ? cycle - int'(ResetCycles) : cycle - int'(ResetCycles) + 1;
-      $display("%5d %6b %13b %13b %11b %15b %12b %11b %12b %11b %6b %7b", edges, rst_n,
-               controls[9], controls[8], controls[7], controls[6], controls[5], controls[4],
-               controls[3], controls[2], controls[1], controls[0]);
-      if ($isunknown(controls)) begin
-        unknown++;
-      end
+      samples[row] = '{
+          hit_req_ready,
+          hit_rsp_valid,
+          query_ready,
+          query_rsp_valid,
+          attr_arvalid,
+          attr_rready,
+          desc_arvalid,
+          desc_rready,
+          pready,
+          pslverr
+      };
+      $display("%5d %6s %13s %13s %11s %15s %12s %11s %12s %11s %6s %7s", row - ResetCycles,
+               bit_text(rst_n), bit_text(hit_req_ready), bit_text(hit_rsp_valid), bit_text(
+               query_ready), bit_text(query_rsp_valid), bit_text(attr_arvalid), bit_text(
+               attr_rready), bit_text(desc_arvalid), bit_text(desc_rready), bit_text(pready),
+               bit_text(pslverr));
     end
-    if (unknown != 0) begin
-      $display("FAIL reset: a control output is unknown in %0d sampled cycles", unknown);
-    end else begin
+
+    read_features();
+    $display("FEATURES %h, gate %s", prdata, gate_built ? "built" : "left out");
+    for (int row = 0; row < NumCycles; row++) begin
+      check_ports(row - ResetCycles, samples[row]);
+    end
+    if (errors == 0) begin
       $display("PASS reset");
     end
     $finish;

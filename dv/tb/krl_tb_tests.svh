@@ -1028,6 +1028,7 @@ tag_life_t life_log[$];
 function automatic slot_kind_e slot_kind();
   if (hit_req_valid && hit_req_ready) return SlotAccepted;
   if (!hit_req_valid) return SlotNoHit;
+`ifndef KRL_GLS
   if (!dut.u_intake.tag_avail)
     return dut.u_intake.u_tag_alloc.free_q == '0 ? SlotNoTag : SlotTagNotPicked;
   if (!dut.u_intake.lookup_ready_i) begin
@@ -1035,9 +1036,12 @@ function automatic slot_kind_e slot_kind();
       return dut.u_desc_cache.victim_ok ? SlotLookupFillFull : SlotLookupNoEntry;
     return SlotLookupDraining;
   end
+`endif
   return SlotOther;
 endfunction
 
+// The gate-level build has no internal names, so it leaves the slot monitor out.
+`ifndef KRL_GLS
 always @(posedge clk) begin
   if (slot_monitor_on && rst_n) begin
     if (!dut.phase_q)
@@ -1062,6 +1066,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 function automatic void report_slots(longint unsigned from_cycle, longint unsigned to_cycle);
   int unsigned count[NumSlotKinds];
