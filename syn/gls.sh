@@ -200,12 +200,19 @@ smoke_test() {
     sed -i -e "s#^$out/view/#$out/modules/#" -e "\#^$root/dv/tb/#d" -e "\#^$root/rtl/krl_pkg.sv\$#d" "$file"
   done
 
-  # The model is straight-line code that gcc takes far longer to optimize
-  # than the short test takes to run, so it is compiled with -O0.
+  # The blocks are verilated one at a time, because a parallel make runs the
+  # two-target rule of each block twice at once. The model is straight-line
+  # code that gcc takes far longer to optimize than the short test takes to
+  # run, so it is compiled with -O0.
+  if ! /usr/bin/time -v -o "$out/verilate.time" make -j 1 -C "$out/obj_dir" -f Vkrl_tb_hier.mk \
+      hier_verilation >"$out/verilate.log" 2>&1; then
+    grep -E '^%Error' "$out/verilate.log" | head -n 20
+    fail "Verilator could not build the testbench on the netlist"
+  fi
   if ! /usr/bin/time -v -o "$out/build.time" make -j "$jobs" -C "$out/obj_dir" -f Vkrl_tb_hier.mk \
       hier_build OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >"$out/build.log" 2>&1; then
     grep -E '^%Error|error:' "$out/build.log" | head -n 20
-    fail "the testbench could not be built on the netlist"
+    fail "the testbench could not be compiled on the netlist"
   fi
   # shellcheck disable=SC2086
   /usr/bin/time -v -o "$out/$test.time" "$out/obj_dir/Vkrl_tb" +test="$test" $args \
@@ -227,7 +234,7 @@ for part in $parts; do
 done
 
 # Time and memory
-for step in reset_cone reset_build reset_run plan build smoke; do
+for step in reset_cone reset_build reset_run plan verilate build smoke; do
   [ -f "$out/$step.time" ] || continue
   awk -v step="$step" '
     /Elapsed \(wall clock\)/ { time = $NF }

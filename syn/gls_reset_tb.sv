@@ -204,7 +204,8 @@ module krl_gls_reset_tb;
     end
 
     read_features();
-    $display("FEATURES %h, gate %s", prdata, gate_built ? "built" : "left out");
+    if (gate_built) $display("FEATURES %h, gate built", prdata);
+    else $display("FEATURES %h, gate left out", prdata);
     for (int row = 0; row < NumCycles; row++) begin
       check_ports(row - ResetCycles, samples[row]);
     end
