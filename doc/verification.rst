@@ -200,8 +200,8 @@ Results
 The figures below come from ``make coverage`` over the data of ``make test``
 (every unit testbench and every top-level test of the default and minimal
 builds) in one run of ``.ci/run`` in a fresh clone. Lines and branches are
-counted per RTL file, after the exclusions. Over all files, 100% of 934
-lines and 99.2% of 906 branches were covered.
+counted per RTL file, after the exclusions. Over all files, 100% of 981
+lines and 99.3% of 954 branches were covered.
 
 .. list-table:: Line and branch coverage per RTL file (``make coverage``)
    :header-rows: 1
@@ -263,10 +263,10 @@ lines and 99.2% of 906 branches were covered.
      - 18
      - 100.0%
    * - ``rtl/krl_dispatch.sv``
-     - 9
+     - 37
      - 100.0%
-     - 10
-     - 90.0%
+     - 46
+     - 97.8%
    * - ``rtl/krl_intake.sv``
      - 15
      - 100.0%
@@ -297,6 +297,11 @@ lines and 99.2% of 906 branches were covered.
      - 100.0%
      - 18
      - 100.0%
+   * - ``rtl/krl_fp_mul.sv``
+     - 9
+     - 100.0%
+     - 8
+     - 100.0%
    * - ``rtl/krl_geom_pos.sv``
      - 59
      - 100.0%
@@ -318,19 +323,19 @@ lines and 99.2% of 906 branches were covered.
      - 29
      - 93.1%
    * - ``rtl/krl_geom_attr.sv``
-     - 32
+     - 33
      - 100.0%
-     - 23
+     - 25
      - 100.0%
    * - ``rtl/krl_sfu_table.sv``
-     - 257
+     - 265
      - 100.0%
-     - 256
+     - 260
      - 100.0%
    * - ``rtl/krl_sfu_lane.sv``
-     - 35
+     - 37
      - 100.0%
-     - 36
+     - 38
      - 100.0%
    * - ``rtl/krl_sfu.sv``
      - excluded
@@ -340,7 +345,7 @@ lines and 99.2% of 906 branches were covered.
    * - ``rtl/krl_lod_gate.sv``
      - 35
      - 100.0%
-     - 29
+     - 27
      - 100.0%
    * - ``rtl/krl_cone_update.sv``
      - 52
@@ -353,9 +358,9 @@ lines and 99.2% of 906 branches were covered.
      - 50
      - 100.0%
    * - ``rtl/krl_rob.sv``
-     - 17
+     - 16
      - 100.0%
-     - 20
+     - 18
      - 100.0%
    * - ``rtl/krl_regs.sv``
      - 81
@@ -368,16 +373,19 @@ lines and 99.2% of 906 branches were covered.
      - 2
      - 100.0%
 
-The six branches left open are in the triangle geometry: the zero input of
-``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``, the
-underflow arm of ``rescale`` in ``krl_geom_pos``, both clamps of ``to_axis``
-in ``krl_major_axis``, and the -32768 arm of ``magnitude`` in
-``krl_oct_decode``. Each is an ``if`` whose body is an early ``return``, and
-Verilator does not count such an arm. The calls did take them: in every case
-the function body ran more often than its ``else`` arm (for example 3,304,704
-calls of ``magnitude`` against 3,304,696 ``else`` arms, the eight others
-being the -32768 codes of the ``cover`` test). We leave them in the figures
-rather than exclude reachable lines.
+Six of the seven branches left open are in the triangle geometry: the zero
+input of ``int_to_fp`` and the small-residual arm of ``half`` in
+``krl_curvature``, the underflow arm of ``rescale`` in ``krl_geom_pos``, both
+clamps of ``to_axis`` in ``krl_major_axis``, and the -32768 arm of
+``magnitude`` in ``krl_oct_decode``. Each is an ``if`` whose body is an early
+``return``, and Verilator does not count such an arm. The calls did take them:
+in every case the function body ran more often than its ``else`` arm (for
+example 3,304,704 calls of ``magnitude`` against 3,304,696 ``else`` arms, the
+eight others being the -32768 codes of the ``cover`` test). We leave them in
+the figures rather than exclude reachable lines.
+The seventh is the saturating arm of the head-wait counter in
+``krl_dispatch``, which only runs if the wait bound that its assertion checks
+is exceeded.
 
 The counts below were taken on instrumented top-level builds of the default
 and minimal configurations before ``make coverage`` existed, and are the sum
