@@ -29,7 +29,6 @@ flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
   SYNTH_HIERARCHICAL=1)
 results=$out/flow/results/asap7/krl_top/base
 reports=$out/flow/reports/asap7/krl_top/base
-objects=$out/flow/objects/asap7/krl_top/base
 logs=$out/flow/logs/asap7/krl_top/base
 netlist=$results/1_2_yosys.v
 
@@ -40,7 +39,6 @@ flow_var() {
 wc_libs=$(flow_var WC_LIB_FILES)
 bc_libs=$(flow_var BC_LIB_FILES)
 lib_files=$(flow_var LIB_FILES)
-dont_use=$(flow_var DONT_USE_CELLS)
 if [ -z "$wc_libs" ] || [ -z "$bc_libs" ] || [ -z "$lib_files" ]; then
   fail "the flow gives no Liberty files for the WC and BC corners"
 fi
