@@ -1,9 +1,9 @@
 // Reorder buffer: per-warp in-order retirement of finished hits
 //
 // Results land in a tag-indexed RAM in any order, and the warp lists pick one
-// warp head that is done each clock. The pick frees the tag and reads the
-// result and lane RAMs, and the next cycle pushes the assembled response into
-// a small output queue. Picks are held back by a credit count that covers the
+// warp head that is done each clock. The pick reads the result and lane RAMs,
+// and the next cycle frees the tag and pushes the assembled response into a
+// small output queue. Picks are held back by a credit count that covers the
 // queue and the read in flight, so backpressure only stops retirement.
 module krl_rob
   import krl_pkg::*;
@@ -129,10 +129,19 @@ module krl_rob
     end
   end
 
-  // The tag is freed by the pick itself. Its rows are read in the same cycle,
-  // and a new owner writes them no earlier than its append, two cycles on.
-  assign free_valid_o = pick_valid;
-  assign free_tag_o   = pick_tag;
+  // Tag return, one cycle after the pick that read the tag's rows, so the
+  // tag allocator sees a flop rather than the pick's result compare.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_o <= 1'b0;
+      free_tag_o   <= '0;
+    end else begin
+      free_valid_o <= pick_valid;
+      if (pick_valid) begin
+        free_tag_o <= pick_tag;
+      end
+    end
+  end
 
   // Result bypass
   // A head can be picked in the cycle its result is written, when the RAM

@@ -29,13 +29,13 @@ module krl_rob_formal
 
   typedef logic [SeqW-1:0] seq_t;
 
-  logic         [LaneW-1:0] append_lane;
-  krl_result_t              res;
+  logic         [  LaneW-1:0] append_lane;
+  krl_result_t                res;
   logic         [NumTags-1:0] head;
-  logic                     free_valid;
-  logic         [ TagW-1:0] free_tag;
-  logic                     rsp_valid;
-  krl_hit_rsp_t             rsp;
+  logic                       free_valid;
+  logic         [   TagW-1:0] free_tag;
+  logic                       rsp_valid;
+  krl_hit_rsp_t               rsp;
 
   krl_rob #(
       .Cfg(Cfg)
@@ -137,8 +137,7 @@ module krl_rob_formal
   append_warp_m :
   assume property (@(posedge clk_i) !append_valid_i || 32'(append_warp_i) < NumWarps);
   res_owned_m :
-  assume property (@(posedge clk_i)
-    !res_valid_i || (owned_q[res_tag_i] && !finished_q[res_tag_i]));
+  assume property (@(posedge clk_i) !res_valid_i || (owned_q[res_tag_i] && !finished_q[res_tag_i]));
 
   // Per-warp order and exactly once
   rsp_warp_a :
@@ -151,13 +150,23 @@ module krl_rob_formal
   assert property (@(posedge clk_i) !rst_ni || !rsp_valid || seq_done_q[rsp_warp][returned_q[rsp_warp]]);
   rsp_result_a :
   assert property (@(posedge clk_i) !rst_ni || !rsp_valid || rsp.lod == LodW'({rsp_warp, rsp.lane[SeqW-1:0]}));
-  // The pick frees the tag, and it may come in the cycle the result is written.
-  logic free_finished;
+  // The tag returns one cycle after its pick, which may come in the cycle its
+  // result is written.
+  logic            res_last_valid_q;
+  logic [TagW-1:0] res_last_tag_q;
 
-  assign free_finished = finished_q[free_tag] || (res_valid_i && res_tag_i == free_tag);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_last_valid_q <= 1'b0;
+      res_last_tag_q   <= '0;
+    end else begin
+      res_last_valid_q <= res_valid_i;
+      res_last_tag_q   <= res_tag_i;
+    end
+  end
 
   free_finished_a :
-  assert property (@(posedge clk_i) !rst_ni || !free_valid || (owned_q[free_tag] && free_finished));
+  assert property (@(posedge clk_i) !rst_ni || !free_valid || (owned_q[free_tag] && finished_q[free_tag]));
 
   // Every finished hit leaves: the oldest finished hit of a warp waits a bounded time while the
   // texture unit is ready
@@ -185,6 +194,6 @@ module krl_rob_formal
   all_tags_c :
   cover property (@(posedge clk_i) rst_ni && owned_q == '1 && pop);
   result_cycle_free_c :
-  cover property (@(posedge clk_i) rst_ni && free_valid && res_valid_i && res_tag_i == free_tag);
+  cover property (@(posedge clk_i) rst_ni && free_valid && res_last_valid_q && res_last_tag_q == free_tag);
 
 endmodule

@@ -195,41 +195,31 @@ module tb_krl_rob;
     end
   endfunction
 
-  // A pick can answer a result driven in the same cycle, so the free is taken
-  // at the rising edge and checked at the next falling one.
-  bit            free_seen = 1'b0;
-  bit [TagW-1:0] free_seen_tag;
-
-  always @(posedge clk) begin
-    free_seen = rst_n && free_valid;
-    free_seen_tag = free_tag;
-  end
-
   function automatic int check_free();
     Hit h;
-    if (!free_seen) return -1;
-    h = owner[free_seen_tag];
+    if (!free_valid) return -1;
+    h = owner[free_tag];
     if (h == null) begin
-      fail($sformatf("free of tag %0d that is not in use", free_seen_tag));
+      fail($sformatf("free of tag %0d that is not in use", free_tag));
       return -1;
     end
     if (free_queue[h.warp].size() == 0 || free_queue[h.warp][0] != h) begin
-      fail($sformatf("tag %0d of warp %0d freed out of order", free_seen_tag, h.warp));
+      fail($sformatf("tag %0d of warp %0d freed out of order", free_tag, h.warp));
       return -1;
     end
     if (!h.done || cycle <= h.done_cycle) begin
-      fail($sformatf("tag %0d freed before its result", free_seen_tag));
+      fail($sformatf("tag %0d freed before its result", free_tag));
     end
     void'(free_queue[h.warp].pop_front());
     h.freed = 1'b1;
-    owner[free_seen_tag] = null;
-    return int'(free_seen_tag);
+    owner[free_tag] = null;
+    return int'(free_tag);
   endfunction
 
   // Head hint, exact once nothing has moved for a few cycles
   function automatic void check_head();
     logic [NumTags-1:0] expected;
-    if (free_valid || free_seen || append_valid || !rst_n) begin
+    if (free_valid || append_valid || !rst_n) begin
       quiet_cycles = 0;
       return;
     end
