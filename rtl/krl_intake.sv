@@ -234,7 +234,7 @@ module krl_intake
       fetch_err_q  <= '0;
       desc_err_q   <= '0;
     end else begin
-      allocated_q  <= (allocated_q | alloc_vec) & ~free_vec;
+      allocated_q  <= (allocated_q & ~free_vec) | alloc_vec;
       pos_done_q   <= (pos_done_q & ~clear_vec) | pos_vec;
       rec_done_q   <= (rec_done_q & ~clear_vec) | attr_vec | error_alloc_vec;
       desc_done_q  <= (desc_done_q & ~clear_vec) | desc_resolved_i | error_alloc_vec;
@@ -342,7 +342,8 @@ module krl_intake
   ready_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_req_ready_o |-> !phase_i);
   alloc_free_tag_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !allocated_q[new_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> !allocated_q[new_tag] || (free_valid_i && free_tag_i == new_tag));
   free_allocated_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     free_valid_i |-> allocated_q[free_tag_i] && dispatched_q[free_tag_i]);

@@ -3,7 +3,8 @@
 // A free bitmap, reset to all ones, and one tag picked from it ahead of time.
 // The held pick is consumed by an allocation and replaced in the next cycle,
 // which is enough because allocations come at most every second clock. Picks
-// go round-robin over the tag's low bits, which are its AXI read ID.
+// go round-robin over the tag's low bits, which are its AXI read ID. With no
+// pick held, a tag returned in this cycle is offered straight away.
 module krl_tag_alloc #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned NumIds = 16,
@@ -37,14 +38,18 @@ module krl_tag_alloc #(
     $error("krl_tag_alloc: NumTags and NumIds must be powers of two, with no more IDs than tags");
   end
 
+  // Offer
+  assign avail_o = next_valid_q || free_valid_i;
+  assign tag_o   = next_valid_q ? next_tag_q : free_tag_i;
+
   // Bitmap update
   always_comb begin
     free_d = free_q;
-    if (alloc_i) begin
-      free_d[next_tag_q] = 1'b0;
-    end
     if (free_valid_i) begin
       free_d[free_tag_i] = 1'b1;
+    end
+    if (alloc_i) begin
+      free_d[tag_o] = 1'b0;
     end
   end
 
@@ -89,8 +94,8 @@ module krl_tag_alloc #(
 
   // The held pick stays free in the bitmap until it is allocated. A pick is
   // made only while none is held, from a bitmap that already lacks the last
-  // allocated tag. With the bitmap empty, a tag freed in this cycle is taken
-  // straight away, which saves the cycle through the bitmap when tags run out.
+  // allocated tag. With the bitmap empty, a tag freed in this cycle is held
+  // next, unless the offer above has already allocated it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b1;
@@ -98,20 +103,17 @@ module krl_tag_alloc #(
       id_ptr_q     <= '0;
     end else if (alloc_i) begin
       next_valid_q <= 1'b0;
-      id_ptr_q     <= next_tag_q[IdW-1:0] + 1'b1;
+      id_ptr_q     <= tag_o[IdW-1:0] + 1'b1;
     end else if (!next_valid_q) begin
       next_valid_q <= pick_found || free_valid_i;
       next_tag_q   <= pick_found ? pick_tag : free_tag_i;
     end
   end
 
-  assign avail_o = next_valid_q;
-  assign tag_o   = next_tag_q;
-
   // Assertions
 `ifndef SYNTHESIS
   alloc_when_avail_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> next_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> avail_o);
   held_tag_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> free_q[next_tag_q]);
   free_of_allocated_a :
@@ -132,18 +134,19 @@ module krl_tag_alloc #(
         issued_q[free_tag_i] <= 1'b0;
       end
       if (alloc_i) begin
-        issued_q[next_tag_q] <= 1'b1;
+        issued_q[tag_o] <= 1'b1;
       end
     end
   end
 
   alloc_unused_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !issued_q[next_tag_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> !issued_q[tag_o] || (free_valid_i && free_tag_i == tag_o));
   no_lost_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_q == ~issued_q);
   offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !next_valid_q && free_q != '0 |=> next_valid_q);
+    !next_valid_q && !alloc_i && free_q != '0 |=> next_valid_q);
 `endif
 
 endmodule

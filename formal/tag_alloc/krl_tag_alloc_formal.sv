@@ -74,7 +74,8 @@ module krl_tag_alloc_formal
 
   // Properties
   alloc_unused_a :
-  assert property (@(posedge clk_i) !rst_ni || !alloc_i || !in_use_q[tag]);
+  assert property (@(posedge clk_i)
+    !rst_ni || !alloc_i || !in_use_q[tag] || (free_valid_i && free_tag_i == tag));
   bitmap_a :
   assert property (@(posedge clk_i) !rst_ni || u_dut.free_q == ~in_use_q);
   offer_a :
@@ -83,6 +84,8 @@ module krl_tag_alloc_formal
   // Reachability
   all_in_use_c :
   cover property (@(posedge clk_i) rst_ni && in_use_q == '1 && free_valid_i);
+  returned_offer_c :
+  cover property (@(posedge clk_i) rst_ni && alloc_i && !u_dut.next_valid_q);
   free_and_alloc_c :
   cover property (@(posedge clk_i) rst_ni && alloc_i && free_valid_i && in_use_q[NumTags-1]);
 

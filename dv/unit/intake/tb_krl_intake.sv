@@ -392,6 +392,15 @@ module tb_krl_intake;
 
     accept = hit_req_valid && hit_req_ready;
 
+    // Free, which the allocator may hand out again in the same cycle
+    if (free_valid) begin
+      t = int'(free_tag);
+      tm[t].in_use = 1'b0;
+      free_count++;
+      frees++;
+      frees_test++;
+    end
+
     // Accept and lookup
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
@@ -551,14 +560,6 @@ module tb_krl_intake;
     exp_info_valid = disp_valid;
     exp_info_tag   = int'(disp_tag);
 
-    // Free
-    if (free_valid) begin
-      t = int'(free_tag);
-      tm[t].in_use = 1'b0;
-      free_count++;
-      frees++;
-      frees_test++;
-    end
   endtask
 
   // First tag at or after the pointer, circularly
