@@ -107,9 +107,11 @@ initializing after reset. The pick goes round-robin over the tag's low four
 bits, which are also its AXI read ID, so consecutive reads use different IDs
 and one slow read holds back as few others as possible in the memory's
 in-order return. When every tag is in flight, a tag freed by the reorder
-buffer becomes the pre-picked tag at once, without a pass through the bitmap,
-and the next even cycle can accept a hit with it. Per tag we keep allocated, position done, record
-done, descriptor done and dispatched bits, plus the error flags. A tag is
+buffer is offered for allocation in the cycle it comes back, so an even cycle
+can accept a hit with it at once. If no hit takes it, it becomes the
+pre-picked tag without a pass through the bitmap. Per tag we keep allocated,
+position done, record done, descriptor done and dispatched bits, plus the
+error flags. A tag is
 ready when the first four are set and the fifth is not. The dispatcher picks
 on odd cycles and issues on even ones. Ready warp heads go first and oldest
 first, by the cycle in which each became a ready head, and only when no head
@@ -236,10 +238,12 @@ retire every clock. The round-robin pick over the 32 warps also takes a head
 whose result is written in the same cycle. The RAM still returns the old row
 then, so the written result is kept in a register and used in its place. A
 result for a warp head reaches the response port in two cycles. The retire
-pick frees the tag in the same cycle as it reads the result and lane rows,
-because a new owner of the tag writes them no earlier than its append. The
-three-deep output queue therefore holds up to three responses beyond the 128
-tags.
+pick reads the result and lane rows, and the tag goes back to the intake from
+a flop in the next cycle, as the response enters the output queue. This keeps
+the pick's compare against the incoming result tag off the path into the tag
+allocator. A new owner of the tag writes the rows no earlier than its append.
+The three-deep output queue therefore holds up to three responses beyond the
+128 tags.
 
 Geometry-LOD gate
 =================

@@ -141,9 +141,9 @@ Hit response
 
 A response is transferred when ``hit_rsp_valid_o`` and ``hit_rsp_ready_i`` are
 both high. The block holds the response stable while ready is low and can
-return one response per clock. A hit's tag is freed when the hit is retired
-into the three-deep output queue, so up to 131 hits can be accepted and not
-yet returned.
+return one response per clock. A hit's tag is freed as its response enters
+the three-deep output queue, so up to 131 hits can be accepted and not yet
+returned.
 
 .. csv-table:: ``krl_hit_rsp_t``
    :header: "Field", "Bits", "Meaning"
