@@ -108,6 +108,18 @@ cycle 1.
      - Sustained hit rate with interleaved warps and with back-to-back lanes
        of one warp. Each run also prints the even cycles without an accept by
        cause, the average tag occupancy and the mean tag life stage by stage.
+   * - ``query_straddle``
+     - Queries to one group, one per clock, while two of its registers are
+       rewritten among them (mostly the budget and the level count, otherwise
+       a table entry with one or both), back to back or a few cycles apart.
+       A query accepted up to the cycle in which a write completes may see
+       the old or the new value of each register on its own, so its level
+       must equal the gate model's for one mix of old and new values. Queries
+       accepted after the last write must give the level of the new values
+       alone. The widths are picked so that the mixes give different levels
+       where they can, and the test counts the queries that exactly one mix
+       explains. Answers of the new budget with the old level count are among
+       them, which the specification allows.
    * - ``cover``
      - Directed stimulus for cover points the other tests miss: infinities of
        both signs and zeros on every hit field, every FP32 class on every

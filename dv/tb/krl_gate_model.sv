@@ -1,4 +1,19 @@
 // Geometry-LOD gate reference: group registers, error table and the level rule in float64
+
+// What a query reads of its group
+typedef struct {
+  fp32_t budget;
+  logic [4:0] levels;
+  fp32_t row[1 << LevelW];
+  bit known[1 << LevelW];
+} krl_group_regs_t;
+
+// A group's registers after a write, and the edge at which it completed
+typedef struct {
+  longint edge_count;
+  krl_group_regs_t regs;
+} krl_group_write_t;
+
 class krl_gate_model;
   localparam int unsigned NumGroups = 1 << GroupW;
   localparam int unsigned NumLevels = 1 << LevelW;
@@ -22,6 +37,10 @@ class krl_gate_model;
   // Edge at which the last write to each group completed
   longint last_write[NumGroups];
 
+  // Recent writes per group, for queries that straddle them
+  localparam longint HistoryCycles = 64;
+  krl_group_write_t history[NumGroups][$];
+
   // Results of the last evaluation
   real last_width;
   real last_margin;
@@ -41,8 +60,29 @@ class krl_gate_model;
       budget[g] = '0;
       levels[g] = '0;
       last_write[g] = -1000;
+      history[g].delete();
       for (int level = 0; level < NumLevels; level++) known[g][level] = 0;
     end
+  endfunction
+
+  function krl_group_regs_t group_regs(int unsigned g);
+    krl_group_regs_t regs;
+    regs.budget = budget[g];
+    regs.levels = levels[g];
+    for (int level = 0; level < NumLevels; level++) begin
+      regs.row[level]   = error_table[g][level];
+      regs.known[level] = known[g][level];
+    end
+    return regs;
+  endfunction
+
+  function void record_write(int unsigned g, longint edge_count);
+    krl_group_write_t entry;
+    last_write[g] = edge_count;
+    entry.edge_count = edge_count;
+    entry.regs = group_regs(g);
+    history[g].push_back(entry);
+    while (history[g][0].edge_count < edge_count - HistoryCycles) void'(history[g].pop_front());
   endfunction
 
   static function bit is_nan(fp32_t bits);
@@ -92,13 +132,13 @@ class krl_gate_model;
       error_table[group][level] = merge_bytes('0, data, strobe);
       known[group][level] = 1;
       gate_addr[8+:LevelW] = LevelW'(level + 1);
-      last_write[group] = edge_count;
+      record_write(group, edge_count);
     end else if (address >= RegGroupLevels) begin
       levels[g] = 5'(merge_bytes(32'(levels[g]), data, strobe) & GroupLevelsMask);
-      last_write[g] = edge_count;
+      record_write(g, edge_count);
     end else begin
       budget[g] = merge_bytes(budget[g], data, strobe);
-      last_write[g] = edge_count;
+      record_write(g, edge_count);
     end
   endfunction
 
@@ -115,10 +155,15 @@ class krl_gate_model;
     return KrlQStOk;
   endfunction
 
-  // Level rule with the current registers. Sets last_exact when every level's margin exceeds
-  // 2^-14 relative (or the level is decided by a special case) and the table rows are known.
+  // Level rule with the current registers
   function logic [LevelW-1:0] evaluate(krl_query_req_t req, output krl_qstatus_e status);
-    int unsigned g = int'(req.group);
+    return evaluate_regs(req, group_regs(int'(req.group)), status);
+  endfunction
+
+  // Level rule with the given group registers. Sets last_exact when every level's margin exceeds
+  // 2^-14 relative (or the level is decided by a special case) and the table rows are known.
+  function logic [LevelW-1:0] evaluate_regs(krl_query_req_t req, krl_group_regs_t regs,
+                                            output krl_qstatus_e status);
     int unsigned count;
     fp32_t b;
     real width, scale, product, margin;
@@ -133,14 +178,14 @@ class krl_gate_model;
 
     width = query_width(req);
     last_width = width;
-    b = flush(budget[g]);
-    count = int'(levels[g]) > NumLevels ? NumLevels : int'(levels[g]);
+    b = flush(regs.budget);
+    count = int'(regs.levels) > NumLevels ? NumLevels : int'(regs.levels);
     if (width == 0.0 || is_nan(b) || is_inf(b) || count == 0) return '0;
     scale = magnitude(from_fp32(b));
 
     for (int level = 0; level < int'(count); level++) begin
-      fp32_t error = flush(error_table[g][level]);
-      if (!known[g][level]) begin
+      fp32_t error = flush(regs.row[level]);
+      if (!regs.known[level]) begin
         last_unknown = 1;
         last_exact   = 0;
         continue;

@@ -14,6 +14,7 @@ typedef struct {
   real margin;
   bit exact;
   bit unknown;
+  krl_group_regs_t regs;
 } query_flight_t;
 
 typedef struct {
@@ -46,6 +47,17 @@ int unsigned query_unknown_rows = 0;
 int unsigned query_errors = 0;
 int unsigned query_dropped_by_reset = 0;
 int unsigned query_after_write = 0;
+
+// Straddling queries are checked against every mix of old and new register values when the
+// test asks for it, and are otherwise left unchecked.
+bit query_check_straddled = 0;
+int unsigned query_straddle_checked = 0;
+int unsigned query_straddle_near = 0;
+// Queries that straddle writes of both the budget and the count and that exactly one mix
+// explains, by that mix: bit 1 the new budget and bit 0 the new count
+int unsigned query_straddle_both = 0;
+int unsigned query_straddle_mix[4];
+localparam int unsigned StraddleMaxMixes = 4096;
 
 function automatic krl_query_req_t garbage_query();
   logic [$bits(krl_query_req_t)+31:0] bits;
@@ -118,8 +130,11 @@ function automatic void check_answer(query_flight_t flight, krl_query_rsp_t seen
 
   // A write to the group that completes while the query is in flight may or may not be seen.
   straddled = gate_model.last_write[flight.req.group] >= flight.accept_cycle;
-  if (straddled) query_straddled++;
-  else if (flight.unknown) query_unknown_rows++;
+  if (straddled) begin
+    query_straddled++;
+    if (query_check_straddled && seen.status === flight.status && flight.status == KrlQStOk)
+      check_straddled(flight, seen.level);
+  end else if (flight.unknown) query_unknown_rows++;
   else if (flight.exact) begin
     query_exact++;
     if (gate_model.last_write[flight.req.group] + 1 == flight.accept_cycle) query_after_write++;
@@ -163,6 +178,129 @@ function automatic void check_answer(query_flight_t flight, krl_query_rsp_t seen
   query_log.push_back(entry);
 endfunction
 
+// Values a straddling query may see of one register: the value at its accept and every value
+// written since. Writes at the answer's own edge are not in the history yet.
+function automatic void add_candidate(ref logic [31:0] values[$], input logic [31:0] value);
+  foreach (values[i]) if (values[i] === value) return;
+  values.push_back(value);
+endfunction
+
+function automatic string format_values(logic [31:0] values[$]);
+  string text = "";
+  foreach (values[i]) text = {text, i == 0 ? "" : " ", $sformatf("%h", values[i])};
+  return text;
+endfunction
+
+// Every register is taken old or new on its own, so the answer must match the model for one
+// mix of the candidates. A mix whose decision lies inside the 2^-14 margin may differ, so a
+// query that only such a mix could explain is counted and not failed.
+function automatic void check_straddled(query_flight_t flight, logic [LevelW-1:0] seen_level);
+  int unsigned g = int'(flight.req.group);
+  logic [31:0] budgets[$];
+  logic [31:0] counts[$];
+  logic [31:0] rows[1<<LevelW][$];
+  int unsigned radix[$];
+  int unsigned digit[$];
+  int unsigned mixes = 1;
+  int unsigned explaining = 0;
+  int unsigned match_kind = 0;
+  bit inexact = 0;
+  string answers = "";
+  string write_edges = "";
+
+  add_candidate(budgets, flight.regs.budget);
+  add_candidate(counts, 32'(flight.regs.levels));
+  foreach (rows[level]) add_candidate(rows[level], flight.regs.row[level]);
+  foreach (gate_model.history[g][i]) begin
+    krl_group_write_t entry = gate_model.history[g][i];
+    if (entry.edge_count < flight.accept_cycle) continue;
+    write_edges = {write_edges, $sformatf(" %0d", entry.edge_count)};
+    add_candidate(budgets, entry.regs.budget);
+    add_candidate(counts, 32'(entry.regs.levels));
+    foreach (rows[level])
+    if (entry.regs.known[level]) add_candidate(rows[level], entry.regs.row[level]);
+  end
+
+  radix.push_back(budgets.size());
+  radix.push_back(counts.size());
+  foreach (rows[level]) radix.push_back(rows[level].size());
+  foreach (radix[i]) begin
+    mixes *= radix[i];
+    digit.push_back(0);
+  end
+  if (mixes > StraddleMaxMixes) begin
+    tb_error($sformatf(
+             "query %s straddles %0d mixes of register values, more than can be checked",
+             format_query(
+                 flight.req
+             ),
+             mixes
+             ));
+    return;
+  end
+
+  query_straddle_checked++;
+  for (int unsigned mix = 0; mix < mixes; mix++) begin
+    krl_group_regs_t regs = flight.regs;
+    krl_qstatus_e status;
+    logic [LevelW-1:0] level;
+    int unsigned rest = mix;
+    foreach (radix[i]) begin
+      digit[i] = rest % radix[i];
+      rest /= radix[i];
+    end
+    regs.budget = budgets[digit[0]];
+    regs.levels = 5'(counts[digit[1]]);
+    foreach (rows[level_index]) begin
+      regs.row[level_index] = rows[level_index][digit[2+level_index]];
+      if (digit[2+level_index] != 0) regs.known[level_index] = 1;
+    end
+    level = gate_model.evaluate_regs(flight.req, regs, status);
+    if (!gate_model.last_exact) inexact = 1;
+    if (level === seen_level) begin
+      explaining++;
+      match_kind = 2 * int'(digit[0] != 0) + int'(digit[1] != 0);
+    end
+    answers = {
+      answers, $sformatf("\n  budget %h count %0d: level %0d", regs.budget, regs.levels, level)
+    };
+    if (mix >= radix[0] * radix[1]) answers = {answers, " with a table entry written later"};
+    if (!gate_model.last_exact) answers = {answers, " inside the margin"};
+  end
+
+  if (explaining == 1 && budgets.size() > 1 && counts.size() > 1) begin
+    query_straddle_both++;
+    query_straddle_mix[match_kind]++;
+  end
+  if (explaining != 0) return;
+  if (inexact) begin
+    query_straddle_near++;
+    return;
+  end
+  tb_error({
+           $sformatf(
+               "query %s accepted in cycle %0d straddles writes at%s: level %0d, ",
+               format_query(
+                   flight.req
+               ),
+               flight.accept_cycle,
+               write_edges,
+               seen_level
+           ),
+           $sformatf(
+               "which no mix of old and new values gives (width %g, budgets %s, counts %s):%s",
+               flight.width,
+               format_values(
+                   budgets
+               ),
+               format_values(
+                   counts
+               ),
+               answers
+           )
+           });
+endfunction
+
 // Answers, then accepts, then APB writes, all at one edge. A query accepted at the edge where a
 // write completes is treated as straddling it.
 always @(posedge clk) begin
@@ -203,6 +341,7 @@ always @(posedge clk) begin
       flight.margin = gate_model.last_margin;
       flight.exact = gate_model.last_exact;
       flight.unknown = gate_model.last_unknown;
+      flight.regs = gate_model.group_regs(int'(query_req.group));
       query_flight.push_back(flight);
       query_accepted++;
     end
@@ -268,6 +407,10 @@ function automatic void clear_query_stats();
   query_unknown_rows = 0;
   query_errors = 0;
   query_after_write = 0;
+  query_straddle_checked = 0;
+  query_straddle_near = 0;
+  query_straddle_both = 0;
+  foreach (query_straddle_mix[i]) query_straddle_mix[i] = 0;
   query_log.delete();
 endfunction
 
@@ -278,5 +421,16 @@ function automatic void report_queries();
            query_near_margin, query_near_differ, query_straddled);
   $display("queries: %0d on unwritten table rows, %0d checked in the cycle after a write",
            query_unknown_rows, query_after_write);
+  if (query_check_straddled) begin
+    $display("queries: %0d straddling checked against every mix of old and new values, %s",
+             query_straddle_checked, $sformatf("%0d explained only inside the margin",
+                                               query_straddle_near));
+    $display("queries: %0d straddling both a budget and a count write, explained by a single mix",
+             query_straddle_both);
+    $display("queries: %0d old budget and old count, %0d old budget and new count, %s",
+             query_straddle_mix[0], query_straddle_mix[1],
+             $sformatf("%0d new budget and old count, %0d new budget and new count",
+                       query_straddle_mix[2], query_straddle_mix[3]));
+  end
   if (query_unknown_rows != 0) tb_error("queries read table rows that were never written");
 endfunction

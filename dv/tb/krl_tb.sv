@@ -234,6 +234,7 @@ module krl_tb
   `include "krl_tb_tests.svh"
   `include "krl_query_agent.svh"
   `include "krl_tb_tests_query.svh"
+  `include "krl_tb_tests_straddle.svh"
   `include "krl_tb_tests_cover.svh"
 
   // Assert reset with an edge, so that flops with an asynchronous reset see it.
