@@ -1,14 +1,17 @@
-=====================
+======================
 Krump-LOD verification
-=====================
+======================
 
 We check the block at two levels. The hardest units have testbenches of their
 own, with expected values from a model written in the testbench. The whole
 block runs under a top-level testbench whose expected values come from one
 transaction-level reference model in float64 (``real``) arithmetic, written
 from the interface specification without reading the RTL. Every run has the
-RTL's concurrent assertions on and starts from random flop values
-(``+verilator+rand+reset+2``).
+RTL's concurrent assertions on. The top-level tests and the unit testbenches
+of the descriptor cache, the gate, the register block, the reorder buffer and
+the SFU start from random flop values (``+verilator+rand+reset+2``). The unit
+testbenches of the intake, the attribute fetch, the geometry, the reference
+model and the register header start with every flop at zero.
 
 Top-level testbench
 ===================
@@ -27,105 +30,274 @@ The testbench in ``dv/tb/`` drives the block as its neighbours would:
 The scoreboard predicts every response with the reference model when the hit
 is accepted, and checks every field when the response leaves. It keeps one
 queue per warp, so per-warp order and exactly-once delivery are checked on
-every response. A cycle watchdog fails a run that stops making progress.
+every response. Where a register write, an invalidate or a descriptor base
+write completes while a hit is in flight, the hit may match the prediction
+with the old or the new value.
+A cycle watchdog fails a run that stops making progress, and checkers on both
+read ports fail an AR that changes or drops before ``ARREADY``, a burst of the
+wrong length, size or attributes, ``RREADY`` low out of reset, more reads
+outstanding than the port allows and a second descriptor read on an ID in use.
+
+Each field is held to a bound around the model's value:
+
+* the status must match,
+* λ and λ_minor must be within 1/16 of a level (16 codes of s5.8) for status
+  OK, and must match for other statuses,
+* ``w_out`` must be within one FP32 ulp,
+* ``γ_out`` must match, except where the curvature term applies. There it
+  must be within 2^-16 (γ + 2 w_hit S) + 2^-126 of γ + 2κ w_hit, taking γ
+  and w_hit as magnitudes and with S the curvature estimate whose numerator
+  terms are replaced by the products of their vectors' lengths. Either sign
+  of κ passes where the sum of the normals is perpendicular to d within
+  2^-16 relative,
+* the major axis must be the fixed (1, 0) where the model gives it (statuses
+  other than OK, and d along the normal), and otherwise must have length 1
+  within 2^-10 and, where the projection of d onto the triangle plane keeps at
+  least 2^-10 of its length, components within 2^-10 of the model's.
+
+The accuracy target, 1/64 of a level on 99.99% of hits, is checked by the
+``accuracy`` test alone, and for λ_minor also by ``aniso_random``.
+
+A query checker predicts each answer when its query is accepted, with the
+testbench's gate model. That model follows the gate's registers through the
+APB writes it sees and applies the level rule in float64. Each answer must
+come at the gate's fixed latency with the query's ID and the expected status.
+Its level must match the model where every level's decision margin exceeds
+2^-14 relative and no write to the group completed while the query was in
+flight, a query accepted in the cycle of the write counting as in flight.
+Answers inside the margin are counted and not failed, and answers that
+straddle a write are checked only by ``query_straddle``. In the minimal build,
+which has no gate, each ``query_`` test instead presents a query for 400
+cycles, which must not be accepted, and checks that the gate's registers
+answer with PSLVERR.
 
 At every release of reset the testbench checks the reset rule. Every ready
 and ``ARVALID`` toward a requester or the memory, and both ``RREADY``
 outputs, must be low while ``rst_ni`` is low and in the first cycle after it
 rises, and ``pready_o``, both ``RREADY`` outputs and, with the gate,
-``query_ready_o`` must be high from the second cycle. In the reset tests a
-hit presented in the first cycle must be accepted in cycle 2 and a query in
-cycle 1.
+``query_ready_o`` must be high from the second cycle. Counting the first
+cycle after reset as cycle 0, a hit presented in it must be accepted in cycle
+2, the first even cycle with ready high, and a query in cycle 1. The reset
+tests check both.
 
 .. list-table:: Top-level tests (``dv/tests.list``)
    :header-rows: 1
    :widths: 20 80
 
    * - Test
-     - What it checks
+     - What it drives and checks
    * - ``smoke``
-     - A few hits of one warp, no stalls.
+     - 16 random-triangle hits of one warp, with no stalls.
    * - ``random``
-     - Random triangles with texture-unit stalls.
+     - 3,000 random-triangle hits with gaps between requests, texture-unit
+       stalls in 30% of cycles and occasional stalls of 200 to 400 cycles. The
+       status and error-counter registers must then agree with the responses.
    * - ``plane``, ``mirror``
-     - The textured plane and the concave mirror scenes.
+     - 2,000 hits on the textured plane and on the concave mirror mesh, with
+       texture-unit stalls, followed by the counter check. The mirror rays
+       start inside or outside the sphere, and half of them carry converging
+       cones, some of which pass their focus before the hit.
    * - ``warp_burst``
-     - The 32 lanes of one warp back to back.
+     - 2,048 hits with the 32 lanes of each warp back to back, and texture-unit
+       stalls.
    * - ``errors``
-     - SLVERR and DECERR on either record beat and on descriptor fills, and
-       the directed numeric cases (NaN, infinity, denormal and zero inputs,
-       thin triangles, grazing hits, zero areas, cones at and past their
-       focus).
+     - Random hits with SLVERR or DECERR on one or both record beats (15% of
+       records) and on descriptor fills (8% of hits), the directed numeric
+       cases twice each, and eight groups of 12 hits merged on a failing fill
+       with screened hits among them. The directed cases cover NaN, infinity
+       and denormal on each input field, zero directions, bad UV records, thin
+       and sliver triangles, grazing hits, zero areas in world and UV space,
+       cones at and past their focus and λ saturation. The counters must agree,
+       and fetch, descriptor, NaN and infinity statuses must all have been
+       returned.
    * - ``backpressure``
-     - Long texture-unit stalls, so that the tags run out and the hit port
-       stops.
+     - 3,000 hits with texture-unit stalls in half the cycles and stalls of
+       1,500 to 3,000 cycles. The run fails unless all 128 tags were in use at
+       once, which stops the hit port.
    * - ``axi_stress``
-     - Memory stalls, reordering and ARREADY held low.
+     - 2,500 hits with read latencies of 1 to 300 cycles, gaps between R beats
+       and ``ARREADY`` low in 40% of cycles each, fetch errors on 5% of
+       records, failing fills on 3% of hits, 1,024 textures so that the cache
+       misses and evicts, and texture-unit stalls. Counter check at the end.
    * - ``accuracy``
-     - 100,000 random hits, reporting the fraction of λ within 1/64 and the
-       worst error, and printing every miss.
+     - 100,000 random-triangle hits over the specification's input range,
+       including aspect ratios up to 2^24, grazing hits near n·d = 2^-10 and
+       cones past their focus, with no stalls. Hits with status OK inside the
+       input range and with the unclamped λ inside the clamps are counted. At
+       least 99.99% of them must be within 1/64 of the float64 λ and all within
+       1/16, and every miss is printed. In the anisotropic build λ_minor is
+       held to the same targets.
    * - ``monotonic``
-     - Groups of hits with identical geometry and growing |w|. λ must never
-       fall as |w_hit| grows.
+     - 150 groups of 12 hits, each group with one triangle and record and a
+       growing ``|w|``, sent in shuffled order. Within a group λ must never
+       fall as ``|w_hit|`` grows. The groups keep w and γ·t of one sign, so no
+       cone in this test is past its focus.
    * - ``registers``
-     - Reset values, read and write, strobes, unmapped and write-only
-       accesses, and the effect of the λ registers on later hits.
+     - Reset values, read-only and write-only registers, full writes and byte
+       strobes, and unmapped and misaligned addresses, which must answer
+       PSLVERR and change nothing. Then hits under new values of the bias,
+       clamps and n·d clamp, writes of them under traffic, the sticky status
+       bits and counters with their clear, a descriptor base write under
+       traffic, invalidates of one texture and of all after a descriptor
+       change, and invalidates while merged misses wait on a 400-cycle fill.
    * - ``desc_races``
-     - A second lookup of a missing texture at every offset against a fill,
-       failing fills with merged waiters, and 80 textures cycling through the
-       64 entries.
+     - A second lookup of a missing texture presented 0 to 98 cycles after the
+       first, in steps of two, against a 60-cycle fill that fails for every
+       third offset, then runs of six back-to-back misses to one texture with a
+       screened hit among them, and 80 textures cycling through the 64 entries.
    * - ``reset``
-     - Reset with a response stalled and reads outstanding on both ports,
-       then a hit and an APB access presented in the first cycle after reset.
-       The hit must be accepted in cycle 2, and an APB access whose access
-       phase falls in the first cycle sees one wait state.
+     - Four resets, each with a response stalled and reads outstanding on both
+       ports, then a hit and an APB access presented in the first cycle after
+       reset. The hit must be accepted in cycle 2. An access whose setup phase
+       falls in the first cycle (a read of ``ID``, a read and a write of
+       ``LOD_BIAS``) must complete with no wait state and the right value, and
+       one whose access phase falls in it must see one wait state.
    * - ``reset_fill``
-     - Reset while hits wait merged on a pending descriptor fill. The
-       descriptors change while reset is asserted, so hits of the same
-       texture after reset must fetch again and see the new contents.
+     - Six resets, each while at least four hits wait merged on a pending
+       800-cycle descriptor fill. The descriptors change while reset is
+       asserted, so hits of the same texture presented from the first cycle
+       after reset must fetch again and see the new contents. The first must be
+       accepted in cycle 2.
    * - ``reset_apb``
      - Reset in the setup phase and in the access phase of a write to each
-       writable register, under traffic. Every register must read its reset
-       value afterwards, starting with a read in the first cycle.
+       writable register and to ``INVALIDATE``, ``STATUS``, a counter and, with
+       the gate, ``GATE_ADDR``, ``GATE_DATA``, a budget and a level count. Hits
+       are in flight and the registers are away from their reset values. A read
+       of the same register in the first cycle after reset must complete with
+       no wait state and return the reset value, every register must then read
+       its reset value, and the hit presented in the first cycle must be
+       accepted in cycle 2.
    * - ``desc_base_change``
-     - The 48-bit descriptor base changed by two writes, in either order,
-       under traffic. Hits accepted after the second write must see the new
-       table, and hits between the writes the intermediate or the new one.
+     - The 48-bit descriptor base changed ten times by two writes, in either
+       order, under traffic. Hits accepted after the second write must see the
+       new table, and hits between the writes the intermediate or the new one.
+       At least one hit must be accepted between the writes.
    * - ``latency``
-     - Response time beyond the read latency for descriptor hits, one hit at
-       a time. The warm-up fetches every texture the test uses. Only hits
-       that the limit covers are measured: descriptor filled before the
-       accept, no older hit of the warp unanswered and the texture unit ready
-       until the response, as the ports show them. The others are counted by
-       reason, and at least half the hits must be measured. Hits accepted one
-       at a time with at most 8 unanswered must also take the next AXI ID in
-       turn, which checks the tag allocation order.
+     - 300 descriptor hits one at a time, after a warm-up that fetches each
+       texture the test uses. A response must leave within the read latency (AR
+       to RLAST) plus 40 cycles of the hit's acceptance. Only hits that the
+       limit covers are measured: descriptor filled before the accept, no older
+       hit of the warp unanswered and the texture unit ready until the
+       response, as the ports show them. The others are counted by reason, and
+       at least half the hits must be measured. Hits accepted with at most 8
+       unanswered must also take the next AXI ID in turn, which checks the tag
+       allocation order.
    * - ``latency_warps``
-     - The same limit and checks with 4, 12 and 32 warps each holding one
-       descriptor hit, so that every hit is at its warp's head while others
-       compete for dispatch.
+     - The same limit with 4, 12 and 32 warps, 600 hits each, every warp
+       holding one descriptor hit at a time, so that each hit is at its warp's
+       head while others compete for dispatch. Here all hits must be measured,
+       none may miss in the descriptor cache, and the tag order is checked as
+       in ``latency``.
    * - ``throughput``, ``throughput_burst``
-     - Sustained hit rate with interleaved warps and with back-to-back lanes
-       of one warp. Each run also prints the even cycles without an accept by
-       cause, the average tag occupancy and the mean tag life stage by stage.
+     - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
+       cycles, from a memory that returns a beat every cycle it has one due,
+       with interleaved warps and with the 32 lanes of one warp back to back.
+       The rate between the 20% and 80% points of the accepts must reach 0.495
+       hits per clock. The test allows this 1% under one hit every two clocks
+       for descriptor misses that bunch within the window. At most 10% of hits
+       may read a descriptor. No queries run beside the hits. Each run also
+       prints the even cycles without an accept by cause, the average tag
+       occupancy and the mean tag life stage by stage. ``throughput_burst`` is
+       a known failure.
+   * - ``cone_mirror``
+     - 1,600 hits on the mirror mesh with texture-unit stalls. Half are single
+       hits, and the rest follow rays traced through up to four reflections on
+       the mesh, each hit carrying the reference model's outgoing cone of the
+       one before. Four directed sphere cases follow (convex, concave at its
+       focus, past its focus, and all vertices at one point). The run fails if
+       chained rays never hit one side of the mirror, if no cone is returned
+       past its focus, or, with the curvature term, if fewer than 800 ``γ_out``
+       values were checked against the curvature bound.
+   * - ``cone_flat``
+     - 1,600 secondary hits, alternating between the textured plane and flat
+       mirrors far from the origin whose three vertex normals share one code,
+       with two directed far mirrors every 64 hits. ``γ_out`` must equal γ bit
+       for bit. With the curvature term the run also fails unless at least
+       1,200 such checks and no bounded one were made.
+   * - ``aniso_random``
+     - 20,000 random-triangle hits with texture-unit stalls, and after each
+       1,000 the 14 directed footprint cases (λ_minor at a small ratio and just
+       inside, just beyond and far beyond the 16:1 limit, saturation at both
+       ends, grazing hits at and below the n·d clamp, a ray in the triangle
+       plane, straight-on and diagonal axes, collinear UV and world triangles,
+       and a cone at its focus). In the anisotropic build λ_minor is held to
+       the accuracy targets, and at least 10,000 axis directions must have been
+       checked by component. In other builds this is a random-triangle run in
+       which λ_minor must equal λ.
+   * - ``query_registers``
+     - Reset values of ``GATE_ADDR``, ``GATE_DATA`` and the 64 budgets and
+       level counts, pointer reads and writes with byte strobes, data writes
+       that step the level and wrap within the group, budgets and counts with
+       each strobe pattern, and unmapped and misaligned addresses, all read
+       back against the gate model. A data write with some strobes low must
+       store zero in the unstrobed bytes, which queries then show. Then every
+       group is programmed at random and takes 2,000 queries.
+   * - ``query_random``
+     - Four rounds, each programming all 64 groups at random and sending 6,000
+       queries at one per clock with 3% idle cycles, beside 2,000 hits. Tables
+       are sorted or not, with negative and zero errors, and budgets include
+       zeros, negative values and powers of two. Level counts include 0 and 17
+       to 31. Most widths lie near a level's threshold, and 1% of queries carry
+       a NaN or infinite w. A query that reads a table row never written fails
+       the run.
+   * - ``query_monotonic``
+     - Three rounds of 16 random groups, each taking 150 random widths and
+       every threshold of the group with widths 2^-22 relative on either side
+       of it, in shuffled order. Over the answers with status OK, a wider query
+       must never get a lower level and equal widths must get one level,
+       including answers inside the margin.
+   * - ``query_special``
+     - Hand-worked cases on 24 groups, each checked against its hand answer for
+       both the gate model and the block: NaN, infinite and denormal inputs,
+       zero widths, zero, infinite, NaN, negative and denormal budgets, NaN,
+       infinite, negative, denormal and signed zero errors, level counts of 0,
+       5, 16, 17 and 31, and a width that overflows FP32. The block's answers
+       to four exact ties are counted and printed but not failed, because a tie
+       lies inside the 2^-14 margin (the ``lod_gate`` unit test does fail a tie
+       that goes to the coarser level). 300 random queries then wrap the query
+       ID.
+   * - ``query_writes``
+     - 40 rounds of 800 queries, 90% to one of eight groups, with six writes to
+       that group among them, 5 to 40 cycles apart: a budget, its top byte
+       alone, a level count, its low byte alone, one table entry or a whole
+       row. Queries accepted after a write completes, including the cycle right
+       after it, are checked against the new values. The queries checked in the
+       cycle right after a write must number at least half the writes. Queries
+       in flight at a write are counted and not checked here.
    * - ``query_straddle``
-     - Queries to one group, one per clock, while two of its registers are
-       rewritten among them (mostly the budget and the level count, otherwise
-       a table entry with one or both), back to back or a few cycles apart.
-       A query accepted up to the cycle in which a write completes may see
-       the old or the new value of each register on its own, so its level
-       must equal the gate model's for one mix of old and new values. Queries
-       accepted after the last write must give the level of the new values
-       alone. The widths are picked so that the mixes give different levels
-       where they can, and the test counts the queries that exactly one mix
-       explains. Answers of the new budget with the old level count are among
-       them, which the specification allows.
+     - Queries, mostly to one group, one per clock, while two or three of its
+       registers are rewritten among them (mostly the budget and the level
+       count, otherwise a table entry with one or both), back to back or a few
+       cycles apart. A query accepted up to the cycle in which a write
+       completes may see the old or the new value of each register on its own,
+       so its level must equal the gate model's for one mix of old and new
+       values. Answers that only a mix inside the margin explains are counted
+       and not failed. Queries accepted after the last write must give the
+       level of the new values alone. The widths are picked so that the mixes
+       give different levels where they can. The run fails if more than 30 of
+       its 300 rounds have no query checked after their writes, if fewer than
+       2,400 straddling queries were checked, or if fewer than 75 straddled
+       both a budget and a count write and were explained by one mix alone. It
+       prints how many such answers each mix of old and new budget and count
+       explained.
+   * - ``query_reset``
+     - Four resets, each with queries in flight, a response stalled and
+       attribute reads outstanding. No answer may appear for the dropped
+       queries. A query, a hit and an APB access are then presented in the
+       first cycle after reset. The query must be accepted in cycle 1 and
+       answered once, and the hit accepted in cycle 2. An access whose setup
+       phase falls in the first cycle (reads of ``GATE_ADDR`` and a budget,
+       which must be zero, and a write of a level count) must complete with no
+       wait state, and one whose access phase falls in it must see one. The
+       tables are then rewritten under traffic.
    * - ``cover``
      - Directed stimulus for cover points the other tests miss: infinities of
-       both signs and zeros on every hit field, every FP32 class on every
-       query field, octahedral codes of -32768, extents whose product rounds
-       up a binade, descriptor base writes while lookups allocate, more
-       missing textures than entries, and attribute reads on all 128 tags.
+       both signs and zeros on every hit field, with the gate every FP32 class
+       on every query field, octahedral codes of -32768, extents whose product
+       rounds up a binade, descriptor base writes while lookups allocate, more
+       missing textures than entries, and attribute reads on all 128 tags. The
+       responses are checked as in every test. That the points are hit is
+       checked by ``make coverage``.
 
 Unit testbenches
 ================
@@ -135,38 +307,90 @@ Unit testbenches
    :widths: 20 80
 
    * - Unit
-     - What it checks
+     - What it drives and checks
    * - ``intake``
-     - Screening, tag allocation and free, the ready rule with events in any
-       order, and every dispatch against a model of the head queue.
+     - Screening and the flushed operands, tag allocation and free, the ready
+       rule (even cycles only, with a free tag and the lookup ready, and low in
+       the first cycle after reset), the attribute request, warp append and
+       position-phase outputs, and the dispatch of every cycle against a model
+       of the head queue and the rotating pointer. Position results, records
+       and descriptors arrive in varied orders over eight settings, each
+       started by a reset, most of them under traffic. A tag that becomes ready
+       alone must be dispatched within three cycles. The dispatch slots that
+       warp heads and other tags wait are printed but not checked.
    * - ``attr_fetch``
-     - The AXI master against a slave with reordering, interleaving, stalls
-       and errors, every record read back, and the RAM wrapper in both forms.
+     - The AXI master against a slave with random latency, reordering across
+       IDs, interleaved beats, ``ARREADY`` stalls and long blocks, and SLVERR
+       and DECERR on either beat. The ID (tag modulo 16), address, order and
+       attributes of each AR, ``RREADY``, one done per read in the cycle after
+       RLAST with the error of either beat, and the record read back, some of
+       them twice, are all checked, with resets under traffic and a request in
+       the first cycle after each. The runs repeat with the record buffer in
+       flops. A second testbench checks the RAM wrapper in eight shapes, in
+       macro and flop form, and the FIFO against a queue.
    * - ``desc_cache``
-     - Every race of the design review's first finding, fill errors with
-       merged waiters, invalidates and base writes at every offset, and random
-       traffic over small and large texture sets.
+     - Every race of the design review's first finding, fill errors with merged
+       waiters, invalidates against merged misses and in the cycle of a lookup
+       or around a fill, base writes at six offsets from an allocation, then
+       random traffic over 8, 90 and 400 textures and a reset under traffic. A
+       descriptor read must come from a good fill of the tag's texture that its
+       lookup may see, and an error status only from a failed fill.
    * - ``geom``
-     - The exact operators bit for bit against float64 rounding, and both
-       geometry phases on random and sliver triangles.
+     - The FP32 operators against float64. The exact difference and the
+       multiply must match bit for bit, and the sums of products must be
+       correctly rounded, or within 1 ulp where the exponents spread past the
+       operator's window. Both geometry phases run on random, thin and grazing
+       triangles at their fixed latencies, with the cross product within 1 ulp,
+       the dot products within 1/2 ulp of the rounded cross product and the
+       log2 terms within a bound, and with a reset under traffic. A second
+       testbench runs the curvature term and the major axis through both phases
+       and the cone update with the real SFU lanes, in all four combinations of
+       the two switches. ``γ_out`` must be within the bound of the top-level
+       check, κ must have the right sign on spheres hit from outside and
+       inside, and the axis must be within 2^-10 on slivers and ordinary
+       triangles. λ itself is not checked there, and λ_minor only against λ (at
+       most 4 levels below it).
    * - ``sfu``
-     - log2, reciprocal and reciprocal square root over every mantissa of a
-       binade and random operands, log2 ordering across binade edges, and the
-       cone update against a model of its rules.
+     - log2, reciprocal and reciprocal square root against float64 within 2^-20
+       (absolute for log2, relative for the others), over every mantissa of a
+       binade and random operands, with the outputs for zero and infinity, log2
+       never decreasing across binade edges, and a reset under traffic with a
+       request in the first cycle after it. A second testbench checks the cone
+       update bit for bit against a model of its rules, in the minimal build
+       and with both features, with the registers changing every cycle.
    * - ``rob``
-     - Per-warp order, exactly-once delivery, one response per clock, the
-       latency from a head's result to its response, and the same-cycle
-       append and retire case.
+     - Per-warp order, one response per hit with its result, responses held
+       under backpressure, tag frees in warp order and after the result, the
+       head hint, one response per clock, two cycles from a head's result to
+       its response, the same-cycle append and retire case, and a reset under
+       traffic with an append in the first cycle after it.
    * - ``regs``
-     - Random APB traffic against a register model.
+     - Random APB traffic against a register model in the minimal build, with
+       every output compared in every cycle, the status bits and counters fed
+       by random response kinds, unmapped and misaligned addresses, and resets
+       with an access in the first cycle after them. The gate's registers are
+       unmapped in this build. The ``lod_gate`` unit test and the top-level
+       ``query_registers`` test cover them.
+   * - ``regs_header``
+     - The register header that software includes, against the RTL: offsets,
+       status codes, the ID and feature bits, reset values and writable masks,
+       read through the register block of the full build.
    * - ``lod_gate``
-     - Random queries against a float64 model with the 2^-14 margin rule,
-       every special case, writes under traffic and the fixed latency.
+     - The register block, the gate and the SFU reciprocal lane together.
+       Random queries against a float64 model, matched where the margin exceeds
+       2^-14 and otherwise limited to the levels that the margins allow,
+       hand-worked special cases including two exact ties, width sweeps upward
+       through every group, writes under traffic with queries in the cycle
+       after them, the fixed latency, and resets with a query in the first
+       cycle after them.
    * - ``ref_model``
-     - The reference model itself, on hand-computed cases.
+     - The reference model on hand-computed cases and closed forms (λ, the
+       status ranking, clamps, ``w_out`` rounding, curvature on spheres and
+       flat mirrors, λ_minor and the major axis), its comparison tolerances and
+       the pass and fail rules of the accuracy statistics.
 
 Coverage
-=
+========
 
 We measure line and branch coverage of the RTL with Verilator
 (``--coverage-line``) and count the cover points with ``--coverage-user``. A
@@ -683,7 +907,7 @@ coverage`` checks on every run that each point is hit at least once.
      - 1 (``cover``)
      - 2 (``cover``)
      - 3 (``query_special``)
-=======
+
 Formal proofs
 =============
 
