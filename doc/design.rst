@@ -204,7 +204,7 @@ Curvature and the major axis
 
 Everything that needs only the request runs in the position phase. For the
 curvature term it forms q1 = 2·e1 − e2 and q2 = 2·e2 − e1 from the exact
-edges, the reciprocal of D = |e1|² + |e2|² + |e2 − e1|² on the third position
+edges, the reciprocal of D = \|e1\|² + \|e2\|² + \|e2 − e1\|² on the third position
 lane, and folds F = 2·w_hit/D into q1 and q2, so the attribute phase only has
 to form the normals' dot products and add the result to γ. The attribute
 phase decodes the three octahedral normals to exact integer vectors, takes

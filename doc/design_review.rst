@@ -109,10 +109,10 @@ is not in the suite yet, the row says so.
      - Cone update unit test (both clamps, the n·d clamp, the 16:1 limit) and
        top-level test ``aniso_random``.
    * - 12
-     - "λ never decreases as |w| grows" conflicts with the formula past the
+     - "λ never decreases as \|w\| grows" conflicts with the formula past the
        focus.
      - medium
-     - The invariant is stated on |w_hit| in the interface specification.
+     - The invariant is stated on \|w_hit\| in the interface specification.
      - Top-level test ``monotonic``.
    * - 13
      - An append to a warp whose only tag retires in the same cycle could be
@@ -129,7 +129,7 @@ is not in the suite yet, the row says so.
        build's top-level run, and the gate unit test (write-only table).
    * - 15
      - A flat mirror far from the origin gets a false curvature when q_k is
-       formed from positions in FP32 (p0 = (1000, 0, 0) gives |κ| ≈ 0.12).
+       formed from positions in FP32 (p0 = (1000, 0, 0) gives \|κ\| ≈ 0.12).
      - medium
      - q1 = 2·e1 − e2 and q2 = 2·e2 − e1 come from the exact edges and the
        numerator is formed as (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2, so equal normals

@@ -169,7 +169,7 @@ returned.
    "0xC", "``KrlStErrDesc``", "SLVERR or DECERR on the descriptor fill that served this hit"
    "0xD", "``KrlStErrRecord``", "A NaN or infinity among the six UV values of the record"
    "0x1", "``KrlStWorldDegen``", "The world-space cross product c is zero, or c·c is below 2^-126"
-   "0x2", "``KrlStUvDegen``", "The texture-space cross product A_uv is zero, or |A_uv| is below 2^-126"
+   "0x2", "``KrlStUvDegen``", "The texture-space cross product A_uv is zero, or \|A_uv\| is below 2^-126"
    "0x0", "``KrlStOk``", "None of the above"
 
 When several causes apply, the first one in the table is reported. Codes with
@@ -217,8 +217,8 @@ Let L be log2, with L(0) = −∞. From the request and the record we form
 
 * the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding,
   with a result below 2^-126 flushed to a zero of the same sign),
-* e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so |c| is twice the world area,
-* cc = c·c, cd = c·d and dd = d·d, so |n·d| = |cd| / sqrt(cc·dd). These are
+* e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so \|c\| is twice the world area,
+* cc = c·c, cd = c·d and dd = d·d, so \|n·d\| = \|cd\| / sqrt(cc·dd). These are
   FP32 values, so a world area whose cc falls below the FP32 normal range
   (2^-126) counts as zero, which is far below the accuracy range,
 * du1 = u1 − u0, dv1 = v1 − v0, du2 = u2 − u0, dv2 = v2 − v0 and
@@ -234,7 +234,7 @@ and the returned value is ``lod = clamp(round(x))``. Here round(x) is
 floor(256·x + 1/2)/256 after x is saturated to the s5.8 range, and
 clamp(v) = min(max(v, lod_min), lod_max), so ``LOD_MAX`` wins if software sets
 ``LOD_MIN`` above it. This is the usual ray-cone formula
-λ = L|w_hit| − L|n·d| + ½L(texel area / world area) + ½L(W·H) + bias with both
+λ = L\|w_hit\| − L\|n·d\| + ½L(texel area / world area) + ½L(W·H) + bias with both
 areas doubled, so the factor of two cancels.
 
 .. csv-table:: λ in special cases
@@ -246,10 +246,10 @@ areas doubled, so the factor of two cancels.
    "``KrlStUvDegen`` (UV area zero)", "min(``LOD_MIN``, ``LOD_MAX``)"
    "w_hit = 0 (the cone at its focus)", "min(``LOD_MIN``, ``LOD_MAX``)"
    "cd = 0 (ray in the triangle's plane)", "formula with nd = nd_clamp"
-   "|n·d| below the clamp (grazing)", "formula with nd = nd_clamp"
+   "\|n·d\| below the clamp (grazing)", "formula with nd = nd_clamp"
 
 A cone that has passed through its focus after a concave reflection has
-w_hit < 0. λ uses |w_hit|, so the footprint grows again past the focus.
+w_hit < 0. λ uses \|w_hit\|, so the footprint grows again past the focus.
 
 Outgoing cone
 -------------
@@ -266,36 +266,36 @@ stored in octahedral form as two snorm16 values x and y (bits 15:0 and 31:16).
 It is decoded as
 
 * f_x = max(x/32767, −1) and f_y = max(y/32767, −1),
-* n = (f_x, f_y, 1 − |f_x| − |f_y|),
-* if n_z < 0, n_x = (1 − |f_y|)·s(f_x) and n_y = (1 − |f_x|)·s(f_y), with
+* n = (f_x, f_y, 1 − \|f_x\| − \|f_y\|),
+* if n_z < 0, n_x = (1 − \|f_y\|)·s(f_x) and n_y = (1 − \|f_x\|)·s(f_y), with
   s(v) = +1 for v ≥ 0 and −1 otherwise,
-* n̂ = n / |n|.
+* n̂ = n / \|n\|.
 
 The decoded vector is never zero, so every normal is usable. With the exact
 edges e1 and e2,
 
 * q1 = 2·e1 − e2 and q2 = 2·e2 − e1,
 * N = (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2,
-* D = |e1|² + |e2|² + |e2 − e1|²,
+* D = \|e1\|² + \|e2\|² + \|e2 − e1\|²,
 * κ0 = N / D, and κ0 = 0 when D = 0,
 * κ = −κ0 when (n̂0 + n̂1 + n̂2)·d > 0, otherwise κ = κ0.
 
-This is the sum over the three edges of Δn·Δp divided by the sum of |Δp|²,
+This is the sum over the three edges of Δn·Δp divided by the sum of \|Δp\|²,
 rewritten so that equal normals give exactly N = 0 wherever the triangle
 lies. For a triangle on a sphere of radius R with normals pointing out of the
 sphere, κ = 1/R when the ray hits the outside (a convex mirror, the cone
 spreads) and κ = −1/R when it hits the inside (a concave mirror, a parallel
 cone focuses at R/2).
 
-``gamma_out`` must be within 2^-16 × (|γ| + 2·|w_hit|·K) + 2^-126 of the
-float64 value, where K = (|n̂1 − n̂0|·|q1| + |n̂2 − n̂0|·|q2|) / D bounds the
+``gamma_out`` must be within 2^-16 × (\|γ\| + 2·\|w_hit\|·K) + 2^-126 of the
+float64 value, where K = (\|n̂1 − n̂0\|·\|q1\| + \|n̂2 − n̂0\|·\|q2\|) / D bounds the
 cancellation in N. Equal normals must give ``gamma_out`` = γ exactly.
 
 Anisotropic footprint
 ---------------------
 
 In builds with the anisotropic footprint, the minor axis drops the
-elongation of the footprint by 1/|n·d|, limited to a ratio of 16:1::
+elongation of the footprint by 1/\|n·d\|, limited to a ratio of 16:1::
 
    lod_minor = clamp(round(x + max(nd, −4)))
 
@@ -305,13 +305,13 @@ triangle's plane, as a unit vector in s1.14 (``axis_u``, ``axis_v``, 0x4000 is
 1.0). With B1 = (d·e1)(e2·e2) − (d·e2)(e1·e2) and
 B2 = (d·e2)(e1·e1) − (d·e1)(e1·e2), the direction is
 
-   a = (du1·B1 + du2·B2, dv1·B1 + dv2·B2) / |…|.
+   a = (du1·B1 + du2·B2, dv1·B1 + dv2·B2) / \|…\|.
 
 When the projected direction or its image is zero (the ray meets the triangle
 straight on, or the UV map is degenerate), the axis is (1.0, 0). For a
 texture that is not square, a sampler scales the direction by W and H. Each
-component must be within 2^-10 of the float64 value wherever |d projected| is
-at least 2^-10·|d|, and the vector must have unit length within 2^-10
+component must be within 2^-10 of the float64 value wherever \|d projected\| is
+at least 2^-10·\|d\|, and the vector must have unit length within 2^-10
 everywhere.
 
 On ``KrlStWorldDegen`` and ``KrlStUvDegen`` the footprint has no shape, so
@@ -323,19 +323,19 @@ Accuracy and invariants
 -----------------------
 
 The reference is the formula above evaluated in float64 from the flushed FP32
-inputs. Inside the accuracy range (|w_hit| from 2^-20 to 2^10, |n·d| at least
+inputs. Inside the accuracy range (\|w_hit\| from 2^-20 to 2^10, \|n·d\| at least
 2^-10, world and UV areas from 2^-30 to 2^20, and λ not clamped) the returned
 ``lod`` must be within 1/64 of clamp(x) on at least 99.99% of random hits and
 within 1/16 on every hit. ``w_out`` is within one FP32 ulp of the float64
 w + γ·t, and a result in the denormal range is flushed to zero. ``gamma_out``
 is bit-exact.
 
-λ never decreases as |w_hit| grows with the other inputs fixed. The customer's
-wording is "as |w| grows". The two agree for every cone that has not passed its
+λ never decreases as \|w_hit\| grows with the other inputs fixed. The customer's
+wording is "as \|w\| grows". The two agree for every cone that has not passed its
 focus (w and γ·t of the same sign), but past the focus the formula itself makes
-λ fall as |w| grows, because |w_hit| shrinks towards zero. For example with
+λ fall as \|w\| grows, because \|w_hit\| shrinks towards zero. For example with
 γ·t = −0.5, raising w from 0.25 to 0.5 moves w_hit from −0.25 to 0 and λ to
-``LOD_MIN``. We therefore state and test the invariant on |w_hit|.
+``LOD_MIN``. We therefore state and test the invariant on \|w_hit\|.
 
 Ordering and shared resources
 =============================
@@ -396,7 +396,7 @@ not listed read as zero.
    "0x010", "LOD_BIAS", "RW", "13:0", "0x0000", "λ bias, s5.8"
    "0x014", "LOD_MIN", "RW", "13:0", "0x2000", "Lower λ clamp, s5.8 (−32.0)"
    "0x018", "LOD_MAX", "RW", "13:0", "0x1FFF", "Upper λ clamp, s5.8 (31.99609375)"
-   "0x01C", "ND_CLAMP", "RW", "13:0", "0x3600", "log2 of the smallest |n·d|, s5.8 (−10.0)"
+   "0x01C", "ND_CLAMP", "RW", "13:0", "0x3600", "log2 of the smallest \|n·d\|, s5.8 (−10.0)"
    "0x020", "DESC_BASE_LO", "RW", "31:5", "0", "Descriptor table address bits 31:5"
    "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
    "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
@@ -455,20 +455,20 @@ backpressure. ``query_ready_o`` is high from the second cycle after reset on.
 Each group g has a budget b (``GROUP_BUDGET[g]``, FP32), a level count n
 (``GROUP_LEVELS[g]``, 0 to 16) and a table of level errors e_0 to e_15 (FP32),
 written through the table window. The gate forms the cone width at the node,
-width = |w + γ·t| with one FP32 rounding, and level L passes when
+width = \|w + γ·t\| with one FP32 rounding, and level L passes when
 
-   e_L × |b| < width (strictly), for L < n.
+   e_L × \|b\| < width (strictly), for L < n.
 
 The answer is the highest passing level, or level 0 when none passes. A tie
 fails, so ties go to the finer level. Because the set of passing levels only
 grows with the width, the level never decreases as the width grows, even for a
 table that is not sorted.
 
-The hardware multiplies the width by the reciprocal of |b| (good to about
+The hardware multiplies the width by the reciprocal of \|b\| (good to about
 2^-20 relative) instead of multiplying each error by b. Its answer must equal
 the float64 evaluation of the rule above on every query whose decision margin
 exceeds 2^-14 relative, where the margin of level L is
-|e_L × |b| − width| / width, taken over every L < n.
+\|e_L × \|b\| − width\| / width, taken over every L < n.
 
 .. csv-table:: Query special cases
    :header: "Case", "Answer"
