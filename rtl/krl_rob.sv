@@ -51,6 +51,7 @@ module krl_rob
 
   logic                      read_valid_q;
   logic        [  WarpW-1:0] read_warp_q;
+  logic        [   TagW-1:0] read_tag_q;
   logic        [ResultW-1:0] result_rd;
   logic                      bypass_q;
   logic        [ResultW-1:0] res_row;
@@ -121,27 +122,20 @@ module krl_rob
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_warp_q  <= '0;
+      read_tag_q   <= '0;
     end else begin
       read_valid_q <= pick_valid;
       if (pick_valid) begin
         read_warp_q <= pick_warp;
+        read_tag_q  <= pick_tag;
       end
     end
   end
 
-  // Tag return, one cycle after the pick that read the tag's rows, so the
-  // tag allocator sees a flop rather than the pick's result compare.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_o <= 1'b0;
-      free_tag_o   <= '0;
-    end else begin
-      free_valid_o <= pick_valid;
-      if (pick_valid) begin
-        free_tag_o <= pick_tag;
-      end
-    end
-  end
+  // The tag goes back from the read stage, which keeps the pick's compare
+  // against the result tag off the path into the tag allocator.
+  assign free_valid_o = read_valid_q;
+  assign free_tag_o   = read_tag_q;
 
   // Result bypass
   // A head can be picked in the cycle its result is written, when the RAM
