@@ -40,8 +40,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold repair
+# Repair leaves 20 ps of hold slack, because detailed routing can still take
+# a few ps from a clock-to-macro path that global routing left just met.
 export PRE_CTS_TCL = $(KRL_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KRL_ROOT)/syn/hold_repair.tcl
+export HOLD_SLACK_MARGIN = 20
 
 # Global routing
 # A little overflow can remain next to the macros' pins after global routing.
