@@ -21,16 +21,22 @@ while read -r name module params; do
   case "$name" in '' | \#*) continue ;; esac
   if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
   runs+=("$name")
+  # Upper-case names are flow settings of this run, the others parameters
   top_params=()
+  flow_settings=()
   for param in $params; do
-    top_params+=("${param%%=*}" "${param#*=}")
+    if [[ $param =~ ^[A-Z_]+= ]]; then
+      flow_settings+=("$param")
+    else
+      top_params+=("${param%%=*}" "${param#*=}")
+    fi
   done
 
   # The unit is the flow's top with its own default parameters, so the
   # configuration and constraints are the block's, with only the name changed.
   flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
     DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/$name"
-    DESIGN_NAME="$module" DESIGN_NICKNAME="$name" NUM_CORES="$cores")
+    DESIGN_NAME="$module" DESIGN_NICKNAME="$name" NUM_CORES="$cores" "${flow_settings[@]}")
   if [ ${#top_params[@]} -gt 0 ]; then
     flow+=(VERILOG_TOP_PARAMS="${top_params[*]}")
   fi
