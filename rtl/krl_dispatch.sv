@@ -26,15 +26,13 @@ module krl_dispatch #(
   logic [NumTags-1:0] head_ready;
   logic [NumTags-1:0] seen_q;
   logic [NumTags-1:0] new_heads;
-  logic [NumTags-1:0] new_heads_reversed;
   logic               first_found;
   logic [   TagW-1:0] first_tag;
   logic               last_found;
-  logic [   TagW-1:0] last_index;
   logic [   TagW-1:0] last_tag;
   logic               second_found;
 
-  logic [   TagW-1:0] queue_q            [MaxHeads];
+  logic [   TagW-1:0] queue_q         [MaxHeads];
   logic [  SlotW-1:0] read_slot_q;
   logic [  SlotW-1:0] write_slot_q;
   logic [  SlotW-1:0] write_slot_next;
@@ -66,12 +64,6 @@ module krl_dispatch #(
   assign head_ready = ready_i & head_i;
   assign new_heads  = head_ready & ~seen_q;
 
-  always_comb begin
-    for (int unsigned i = 0; i < NumTags; i++) begin
-      new_heads_reversed[i] = new_heads[NumTags-1-i];
-    end
-  end
-
   krl_lowest_set #(
       .Width(NumTags)
   ) u_first_new (
@@ -81,14 +73,14 @@ module krl_dispatch #(
   );
 
   krl_lowest_set #(
-      .Width(NumTags)
+      .Width  (NumTags),
+      .Highest(1'b1)
   ) u_last_new (
-      .vec_i  (new_heads_reversed),
+      .vec_i  (new_heads),
       .found_o(last_found),
-      .index_o(last_index)
+      .index_o(last_tag)
   );
 
-  assign last_tag     = TagW'(NumTags - 1) - last_index;
   assign second_found = last_found && last_tag != first_tag;
 
   // Any ready tag

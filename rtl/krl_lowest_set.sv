@@ -1,7 +1,8 @@
-// Index of the lowest set bit, as a balanced tree
+// Index of the lowest set bit, or the highest with Highest set, as a balanced tree
 module krl_lowest_set #(
-    parameter  int unsigned Width  = 128,
-    localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
+    parameter  int unsigned Width   = 128,
+    parameter  bit          Highest = 1'b0,
+    localparam int unsigned IndexW  = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic [ Width-1:0] vec_i,
     output logic              found_o,
@@ -9,6 +10,8 @@ module krl_lowest_set #(
 );
 
   localparam int unsigned Leaves = 2 ** IndexW;
+  // Child that wins when both halves have a set bit
+  localparam int unsigned Preferred = Highest ? 1 : 0;
 
   // Heap order: node n has children 2n and 2n+1, leaves sit at Leaves + i
   logic [2*Leaves-1:1] node_found;
@@ -22,7 +25,8 @@ module krl_lowest_set #(
     end
     for (int unsigned n = Leaves - 1; n >= 1; n--) begin
       node_found[n] = node_found[2*n] | node_found[2*n+1];
-      node_index[n] = node_found[2*n] ? node_index[2*n] : node_index[2*n+1];
+      node_index[n] = node_found[2*n+Preferred] ? node_index[2*n+Preferred]
+                                                : node_index[2*n+1-Preferred];
     end
   end
 
