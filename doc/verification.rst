@@ -671,7 +671,7 @@ coverage`` checks on every run that each point is hit at least once.
      - 1 (``cover``)
      - 2 (``cover``)
      - 3 (``query_special``)
-=======
+
 Formal proofs
 =============
 
@@ -702,8 +702,9 @@ reaches its interesting states, so that the constraints are not vacuous.
        runs reach their bound, so it is exact, and the second also reaches
        three new heads in one cycle. The harness constrains every tag (a
        ready tag stays ready and a ready head stays a head until dispatched,
-       and dispatch clears ready), and its queue invariants read the
-       dispatcher's registers by hierarchical name.
+       and dispatch clears ready) and allows one ready head per warp, which
+       the warp list proof shows. Its queue invariants read the dispatcher's
+       registers by hierarchical name.
      - Full proof (k-induction, depth 12)
    * - Descriptor cache
      - Each entry's pin count equals the tags pinned on it, no pinned or
@@ -713,9 +714,16 @@ reaches its interesting states, so that the constraints are not vacuous.
      - Full proof (k-induction, depth 8)
    * - Warp lists
      - Picks follow per-warp append order, each appended tag is picked once
-       and no earlier than the cycle its result arrives, and a finished oldest tag is picked within
-       one cycle while picks are enabled.
-     - Bounded, depth 9
+       and no earlier than the cycle its result arrives, and a finished oldest
+       tag is picked within one cycle while picks are enabled. The head hint
+       marks the head of every busy warp, except that in the cycle after a
+       pick it still marks the retired tag of that warp instead of the new
+       head, so it never has more bits set than there are warps. The harness
+       states the lists' invariants (each listed tag's link, place in its warp
+       and done flag, and each warp's head, second and tail) so that the
+       induction closes. The cover run reaches both warps' bounds and a hint
+       with one bit per warp during a refill.
+     - Full proof (k-induction, depth 2, Bitwuzla)
    * - Reorder buffer
      - Responses leave in per-warp order, once per appended hit, with that
        hit's result, and a finished oldest hit leaves within 6 cycles while
@@ -728,9 +736,11 @@ reaches its interesting states, so that the constraints are not vacuous.
      - Bounded, depth 12
 
 Note that the bounded proofs cover only traces up to their depth. The
-reorder buffer, warp list and attribute fetch properties did not close by
-induction or PDR in the time we gave them, because their invariants involve
-the linked lists and the queue RAM contents.
+reorder buffer and attribute fetch properties did not close by induction or
+PDR in the time we gave them, because their invariants involve the linked
+lists and the queue RAM contents. The warp lists closed once their harness
+stated the invariant of every list link, but only Bitwuzla finishes that
+induction step in reasonable time (Yices had not finished after ten minutes).
 
 The equivalent mutant M26 is handled in ``formal/eqy/run.sh``, which applies
 the row to a copy under ``build/`` and runs eqy against the product, and it is

@@ -18,7 +18,7 @@ dispatch prove_heads4
 dispatch cover_heads4
 desc_cache prove
 desc_cache cover
-warp_lists bmc
+warp_lists prove
 warp_lists cover
 rob bmc
 rob cover

@@ -388,6 +388,28 @@ module krl_warp_lists
   pick_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_found |-> order_q[pick_tag_o] == picked_q[pick_index]);
+
+  // Head hint, at most one bit per warp
+  // In the cycle after a pick the hint still marks the retired tag, not the
+  // warp's new head. The dispatch queue holds one entry per warp and relies
+  // on this bound.
+  logic [NumTags-1:0] hint_expected;
+
+  always_comb begin
+    hint_expected = '0;
+    for (int unsigned w = 0; w < NumWarps; w++) begin
+      if (refill_valid_q && refill_warp_q == WarpIdxW'(w)) begin
+        hint_expected[refill_old_q] = 1'b1;
+      end else if (busy_q[w]) begin
+        hint_expected[head_q[w]] = 1'b1;
+      end
+    end
+  end
+
+  head_hint_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_head_q == hint_expected);
+  head_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(head_o) <= NumWarps);
 `endif
 
 endmodule

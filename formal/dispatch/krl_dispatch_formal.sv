@@ -86,7 +86,8 @@ module krl_dispatch_formal
 
   // Intake and warp list rules for every tag: the phase bit toggles, a ready tag stays ready and
   // a ready head stays a head until it is dispatched, dispatch clears ready, and every warp has
-  // at most one head.
+  // at most one head. The warp list proof shows that the head hint never has more bits set
+  // than there are warps.
   phase_toggle_m :
   assume property (@(posedge clk_i) !started_q || phase_i != phase_q);
   ready_held_m :

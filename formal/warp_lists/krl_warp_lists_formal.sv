@@ -160,13 +160,139 @@ module krl_warp_lists_formal
 
     retire_wait_a :
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= RetireWaitMax);
+
+    // Each cycle of waiting moves the round-robin pointer at least one warp closer
+    int unsigned distance;
+
+    assign distance = (32'(u_dut.rr_ptr_q) <= w) ? w - 32'(u_dut.rr_ptr_q) :
+        w + NumWarps - 32'(u_dut.rr_ptr_q);
+
+    retire_pointer_a :
+    assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) + distance <= RetireWaitMax);
     retire_wait_c :
     cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == RetireWaitMax);
+  end
+
+  // Head hint
+  // Every busy warp marks its head, except that in the cycle after a pick the
+  // picked warp still marks the retired tag. So no more than NumWarps bits are
+  // set, which the dispatch queue's size relies on.
+  logic [NumTags-1:0] hint_expected;
+  int unsigned head_bits;
+
+  always_comb begin
+    hint_expected = '0;
+    for (int unsigned w = 0; w < NumWarps; w++) begin
+      if (u_dut.refill_valid_q && u_dut.refill_warp_q == WarpIdxW'(w)) begin
+        hint_expected[u_dut.refill_old_q] = 1'b1;
+      end else if (u_dut.busy_q[w]) begin
+        hint_expected[u_dut.head_q[w]] = 1'b1;
+      end
+    end
+  end
+
+  assign head_bits = $countones(head);
+
+  head_hint_a :
+  assert property (@(posedge clk_i) !rst_ni || head == hint_expected);
+  head_count_a :
+  assert property (@(posedge clk_i) !rst_ni || head_bits <= NumWarps);
+
+  // Invariants for the induction
+  // They tie the lists' registers, read by hierarchical name, to the shadow, so that the proof
+  // closes by k-induction. The prove task uses Bitwuzla, because Yices does not finish this
+  // induction step in reasonable time.
+  refill_old_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !u_dut.refill_valid_q || !listed_q[u_dut.refill_old_q]);
+  rr_ptr_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.rr_ptr_q) < NumWarps);
+
+  for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_state
+    logic pending;
+    logic busy;
+    logic [TagW-1:0] head_tag;
+    logic [TagW-1:0] tail_tag;
+    logic [TagW-1:0] second_tag;
+    seq_t window;
+    int unsigned members;
+
+    assign pending = u_dut.refill_valid_q && u_dut.refill_warp_q == WarpIdxW'(w);
+    assign busy = u_dut.busy_q[w];
+    assign head_tag = u_dut.head_q[w];
+    assign tail_tag = u_dut.tail_q[w];
+    assign second_tag = u_dut.second_q[w];
+    assign window = appended_q[w] - picked_q[w];
+
+    always_comb begin
+      members = 0;
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (listed_q[t] && tag_warp_q[t] == WarpIdxW'(w)) begin
+          members++;
+        end
+      end
+    end
+
+    members_a :
+    assert property (@(posedge clk_i) !rst_ni || members == 32'(window));
+    busy_a :
+    assert property (@(posedge clk_i) !rst_ni || busy == (window != '0));
+    head_a :
+    assert property (@(posedge clk_i) !rst_ni || !busy ||
+      (listed_q[head_tag] && tag_warp_q[head_tag] == WarpIdxW'(w) &&
+       tag_seq_q[head_tag] == picked_q[w] && u_dut.head_done_q[w] == finished_q[head_tag]));
+    tail_a :
+    assert property (@(posedge clk_i) !rst_ni || !busy ||
+      (listed_q[tail_tag] && tag_warp_q[tail_tag] == WarpIdxW'(w) &&
+       tag_seq_q[tail_tag] == appended_q[w] - 1'b1));
+    idle_a :
+    assert property (@(posedge clk_i)
+      !rst_ni || busy || (!u_dut.head_done_q[w] && !u_dut.second_valid_q[w]));
+    second_a :
+    assert property (@(posedge clk_i) !rst_ni || pending || !busy ||
+      (u_dut.second_valid_q[w] == u_dut.linked_q[head_tag] &&
+       (!u_dut.second_valid_q[w] ||
+        (second_tag == u_dut.next_q[head_tag] &&
+         u_dut.second_done_q[w] == finished_q[second_tag]))));
+    pending_a :
+    assert property (@(posedge clk_i) !rst_ni || !pending ||
+      (!u_dut.second_valid_q[w] && busy == u_dut.refill_head_valid_q &&
+       (!busy || head_tag == u_dut.refill_head_q)));
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_state
+    logic [WarpIdxW-1:0] warp;
+    logic [TagW-1:0] next_tag;
+    seq_t offset;
+
+    assign warp = tag_warp_q[t];
+    assign next_tag = u_dut.next_q[t];
+    assign offset = tag_seq_q[t] - picked_q[warp];
+
+    member_a :
+    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
+      (32'(warp) < NumWarps && offset < appended_q[warp] - picked_q[warp]));
+    link_a :
+    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
+      (u_dut.linked_q[t] ?
+         (listed_q[next_tag] && tag_warp_q[next_tag] == warp &&
+          tag_seq_q[next_tag] == tag_seq_q[t] + 1'b1 &&
+          u_dut.next_done_q[t] == finished_q[next_tag]) :
+         tag_seq_q[t] == appended_q[warp] - 1'b1));
+
+    for (genvar other = t + 1; other < NumTags; other++) begin : gen_pair
+      distinct_a :
+      assert property (@(posedge clk_i) !rst_ni || !listed_q[t] || !listed_q[other] ||
+        tag_warp_q[other] != warp || tag_seq_q[other] != tag_seq_q[t]);
+    end
   end
 
   // Reachability
   many_listed_c :
   cover property (@(posedge clk_i) rst_ni && $countones(listed_q) >= 6 && pick_valid);
+  heads_full_c :
+  cover property (@(posedge clk_i)
+    rst_ni && head_bits == NumWarps && u_dut.refill_valid_q && append_valid_i);
   result_cycle_pick_c :
   cover property (@(posedge clk_i) rst_ni && pick_valid && res_valid_i && res_tag_i == pick_tag);
 
