@@ -48,13 +48,22 @@ text = open(sys.argv[1]).read()
 out, threshold = sys.argv[2], int(sys.argv[3])
 
 # Module names such as \krl_fifo$krl_top.u_out_queue become plain identifiers,
-# because Verilator does not match an escaped name to its block.
+# because Verilator does not match an escaped name to its block. A run of
+# underscores is cut to one, because Verilator encodes a double underscore in
+# a block's name (g_lane_0__u_lane becomes g_lane_0___05Fu_lane), and the
+# parent would then take the block's cell-less view instead of the block.
 modules = set(re.findall(r"(?m)^module \\(\S+) ", text))
+plain_names = {name: re.sub(r"_+", "_", re.sub(r"\W", "_", name)).strip("_") for name in modules}
+taken = set(re.findall(r"(?m)^module (\w+)", text))
+for name, plain in plain_names.items():
+    if plain in taken:
+        sys.exit(f"renaming {name} gives {plain}, which is taken")
+    taken.add(plain)
 
 
 def rename(match):
     name = match.group(2)
-    plain = re.sub(r"\W", "_", name) if name in modules else "\\" + name
+    plain = plain_names[name] if name in modules else "\\" + name
     return match.group(1) + plain + " "
 
 
@@ -193,6 +202,13 @@ smoke_test() {
     echo "$widths"
     fail "the testbench's krl_top does not match the netlist's ports"
   fi
+
+  # A block that Verilator does not plan under its own name would be simulated
+  # from its view, which has no cells.
+  while read -r _ _ name; do
+    name=${name//\"/}
+    [ -f "$out/obj_dir/V${name}__hierMkArgs.f" ] || fail "Verilator planned no block for $name"
+  done < <(grep '^hier_block' "$out/hier.vlt")
 
   # Each block's own run reads its whole module and not the testbench.
   for file in "$out"/obj_dir/*__hierMkArgs.f; do
