@@ -38,8 +38,6 @@ module krl_curvature
     output fp32_t gamma_out_o
 );
 
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
   localparam int unsigned MagW = OctW - 1;
   localparam int unsigned MagCountW = $clog2(MagW + 1);
   localparam int unsigned DiffW = OctW + 1;
@@ -47,13 +45,10 @@ module krl_curvature
   localparam int unsigned DiffCountW = $clog2(DiffMagW + 1);
   localparam int unsigned SquareW = 2 * MagW;
   localparam int unsigned NormW = SquareW;
-  localparam int unsigned NormLowW = NormW - FracW - 1;
-  localparam int unsigned MagFieldW = ExpW + FracW;
-  localparam int unsigned Bias = 127;
-  localparam fp32_t FpOne = 32'h3f80_0000;
+  localparam int unsigned NormLowW = NormW - Fp32FracW - 1;
   localparam int unsigned RootW = SfuMantW;
   localparam int unsigned RootSqW = 2 * RootW;
-  localparam int unsigned RootLowW = RootSqW - FracW - 1;
+  localparam int unsigned RootLowW = RootSqW - Fp32FracW - 1;
   localparam int unsigned ExpCalcW = SfuExpW + 2;
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned DotWinW = 64;
@@ -123,13 +118,13 @@ module krl_curvature
 
   // Integer to FP32, for values whose leading one is known to lie within Width bits
   function automatic fp32_t int_to_fp(logic [31:0] value, int unsigned count, exp_calc_t weight);
-    logic [FracW-1:0] fraction;
-    logic [ ExpW-1:0] exponent;
+    logic [Fp32FracW-1:0] fraction;
+    logic [ Fp32ExpW-1:0] exponent;
     if (value == '0) begin
       return '0;
     end
-    fraction = FracW'((value << (32 - 1 - count)) >> (32 - 1 - FracW));
-    exponent = ExpW'(weight + exp_calc_t'(count) + exp_calc_t'(Bias));
+    fraction = Fp32FracW'((value << (32 - 1 - count)) >> (32 - 1 - Fp32FracW));
+    exponent = Fp32ExpW'(weight + exp_calc_t'(count) + exp_calc_t'(Fp32Bias));
     return {1'b0, exponent, fraction};
   endfunction
 
@@ -194,7 +189,7 @@ module krl_curvature
     for (genvar j = 0; j < NumAxes; j++) begin : g_axis
       logic [MagCountW-1:0] zeros;
       logic [MagW-2:0] shifted;
-      logic [ExpW-1:0] exponent;
+      logic [Fp32ExpW-1:0] exponent;
 
       krl_fp_lzc #(
           .Width(MagW)
@@ -204,13 +199,13 @@ module krl_curvature
       );
 
       assign shifted  = (MagW - 1)'(mag[k][j] << zeros);
-      assign exponent = ExpW'(Bias + MagW - 1) - ExpW'(zeros);
+      assign exponent = Fp32ExpW'(Fp32Bias + MagW - 1) - Fp32ExpW'(zeros);
 
       always_ff @(posedge clk_i) begin
         if (mag[k][j] == '0) begin
           m_fp_q[k][j] <= '0;
         end else begin
-          m_fp_q[k][j] <= {sign[k][j], exponent, shifted, {(FracW - MagW + 1) {1'b0}}};
+          m_fp_q[k][j] <= {sign[k][j], exponent, shifted, {(Fp32FracW - MagW + 1) {1'b0}}};
         end
         square_q[k][j] <= mag[k][j] * mag[k][j];
       end
@@ -233,10 +228,10 @@ module krl_curvature
 
   for (genvar k = 0; k < 2; k++) begin : g_diff
     for (genvar j = 0; j < NumAxes; j++) begin : g_axis
-      logic [DiffMagW-1:0] magnitude;
+      logic [  DiffMagW-1:0] magnitude;
       logic [DiffCountW-1:0] zeros;
-      logic [DiffMagW-2:0] shifted;
-      logic [ExpW-1:0] exponent;
+      logic [  DiffMagW-2:0] shifted;
+      logic [  Fp32ExpW-1:0] exponent;
 
       assign magnitude = diff_q[k][j][DiffW-1] ? DiffMagW'(-diff_q[k][j]) : DiffMagW'(diff_q[k][j]);
 
@@ -248,14 +243,14 @@ module krl_curvature
       );
 
       assign shifted  = (DiffMagW - 1)'(magnitude << zeros);
-      assign exponent = ExpW'(Bias + DiffMagW - 1) - ExpW'(zeros);
+      assign exponent = Fp32ExpW'(Fp32Bias + DiffMagW - 1) - Fp32ExpW'(zeros);
 
       always_ff @(posedge clk_i) begin
         if (magnitude == '0) begin
           diff_fp_q[k][j] <= '0;
         end else begin
           diff_fp_q[k][j] <= {
-            diff_q[k][j][DiffW-1], exponent, shifted, {(FracW - DiffMagW + 1) {1'b0}}
+            diff_q[k][j][DiffW-1], exponent, shifted, {(Fp32FracW - DiffMagW + 1) {1'b0}}
           };
         end
       end
@@ -276,12 +271,16 @@ module krl_curvature
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumVerts; k++) begin
       if (length_q[k][NormW-1]) begin
-        length_fp_q[k].hi <= {1'b0, ExpW'(Bias + NormW - 1), length_q[k][NormW-2-:FracW]};
+        length_fp_q[k].hi <= {
+          1'b0, Fp32ExpW'(Fp32Bias + NormW - 1), length_q[k][NormW-2-:Fp32FracW]
+        };
         length_fp_q[k].lo <= int_to_fp(
             32'(length_q[k][NormLowW-1:0]), lead_index(32'(length_q[k][NormLowW-1:0])), '0
         );
       end else begin
-        length_fp_q[k].hi <= {1'b0, ExpW'(Bias + NormW - 2), length_q[k][NormW-3-:FracW]};
+        length_fp_q[k].hi <= {
+          1'b0, Fp32ExpW'(Fp32Bias + NormW - 2), length_q[k][NormW-3-:Fp32FracW]
+        };
         length_fp_q[k].lo <= int_to_fp(
             32'(length_q[k][NormLowW-2:0]), lead_index(32'(length_q[k][NormLowW-2:0])), '0
         );
@@ -311,7 +310,9 @@ module krl_curvature
   // The lengths are far inside the FP32 range, so the packing needs no checks.
   function automatic fp32_t rsqrt_fp(logic signed [SfuExpW-1:0] exponent,
                                      logic [LogFracW-1:0] fraction);
-    return {1'b0, ExpW'(exponent + SfuExpW'(Bias)), fraction, {(FracW - LogFracW) {1'b0}}};
+    return {
+      1'b0, Fp32ExpW'(exponent + SfuExpW'(Fp32Bias)), fraction, {(Fp32FracW - LogFracW) {1'b0}}
+    };
   endfunction
 
   fp32_t root_a, root_b;
@@ -334,10 +335,14 @@ module krl_curvature
     split_t result;
     logic [31:0] low;
     if (square[RootSqW-1]) begin
-      result.hi = {1'b0, ExpW'(weight + exp_calc_t'(RootSqW - 1 + Bias)), square[RootSqW-2-:FracW]};
+      result.hi = {
+        1'b0, Fp32ExpW'(weight + exp_calc_t'(RootSqW - 1 + Fp32Bias)), square[RootSqW-2-:Fp32FracW]
+      };
       low = 32'(square[RootLowW-1:0]);
     end else begin
-      result.hi = {1'b0, ExpW'(weight + exp_calc_t'(RootSqW - 2 + Bias)), square[RootSqW-3-:FracW]};
+      result.hi = {
+        1'b0, Fp32ExpW'(weight + exp_calc_t'(RootSqW - 2 + Fp32Bias)), square[RootSqW-3-:Fp32FracW]
+      };
       low = 32'(square[RootLowW-2:0]);
     end
     result.lo = int_to_fp(low, lead_index(low), weight);
@@ -364,8 +369,10 @@ module krl_curvature
       .Latency (SopLat)
   ) u_newton_a (
       .clk_i(clk_i),
-      .a_i({FpOne, newton_length_a.hi, newton_length_a.hi, newton_length_a.lo, newton_length_a.lo}),
-      .b_i({FpOne, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo}),
+      .a_i({
+        Fp32One, newton_length_a.hi, newton_length_a.hi, newton_length_a.lo, newton_length_a.lo
+      }),
+      .b_i({Fp32One, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_a)
   );
@@ -376,8 +383,10 @@ module krl_curvature
       .Latency (SopLat)
   ) u_newton_b (
       .clk_i(clk_i),
-      .a_i({FpOne, newton_length_b.hi, newton_length_b.hi, newton_length_b.lo, newton_length_b.lo}),
-      .b_i({FpOne, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo}),
+      .a_i({
+        Fp32One, newton_length_b.hi, newton_length_b.hi, newton_length_b.lo, newton_length_b.lo
+      }),
+      .b_i({Fp32One, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_b)
   );
@@ -487,10 +496,10 @@ module krl_curvature
 
   // r / 2, exact for every nonzero residual the rsqrt error can leave
   function automatic fp32_t half(fp32_t value);
-    if (value[MagFieldW-1:FracW] <= ExpW'(1)) begin
+    if (value[Fp32MagW-1:Fp32FracW] <= Fp32ExpW'(1)) begin
       return '0;
     end
-    return {value[Fp32W-1], value[MagFieldW-1:FracW] - 1'b1, value[FracW-1:0]};
+    return {value[Fp32W-1], value[Fp32MagW-1:Fp32FracW] - 1'b1, value[Fp32FracW-1:0]};
   endfunction
 
   // gamma +/- (s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
@@ -523,7 +532,7 @@ module krl_curvature
     half0
   };
   assign sum_b = {
-    FpOne,
+    Fp32One,
     term.diff_dot[0],
     term.diff_dot[1],
     term.base_dot[0],

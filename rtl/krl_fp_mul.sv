@@ -1,9 +1,9 @@
 // FP32 product rounded once to nearest even
 //
-// It rounds, flushes to zero and saturates to infinity as krl_fp_sop does and
-// has the same latency, so it replaces a sum of one product. The product is
-// formed exactly from two half-width partial products and rounded in the third
-// stage, and the result is then held to the operator latency.
+// It rounds, flushes to zero and saturates to infinity with the same pack step
+// as krl_fp_sop and has the same latency, so it replaces a sum of one product.
+// The product is formed exactly from two half-width partial products and rounded
+// in the third stage, and the result is then held to the operator latency.
 module krl_fp_mul
   import krl_pkg::*;
 #(
@@ -19,19 +19,10 @@ module krl_fp_mul
   localparam int unsigned Stages = 6;
   localparam int unsigned HoldStages = Stages - 2;
 
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam int unsigned Bias = 127;
-  localparam logic [ExpW-1:0] ExpMax = '1;
-  localparam int unsigned ProdW = 2 * MantW;
-  localparam int unsigned SplitW = MantW / 2;
-  localparam int unsigned PartW = MantW + SplitW;
-  localparam int unsigned ExpSumW = ExpW + 1;
-  localparam int unsigned ExpCalcW = ExpW + 4;
-
-  typedef logic signed [ExpCalcW-1:0] exp_calc_t;
+  localparam int unsigned ProdW = 2 * Fp32MantW;
+  localparam int unsigned SplitW = Fp32MantW / 2;
+  localparam int unsigned PartW = Fp32MantW + SplitW;
+  localparam int unsigned ExpSumW = Fp32ExpW + 1;
 
   // The instance states the latency that its schedule expects.
   if (Latency != Stages) begin : g_bad_latency
@@ -39,22 +30,22 @@ module krl_fp_mul
   end
 
   // Stage 1: partial products and exponent
-  logic [MantW-1:0] mant_a, mant_b;
+  logic [Fp32MantW-1:0] mant_a, mant_b;
   logic [PartW-1:0] s1_part_lo_q, s1_part_hi_q;
   logic [ExpSumW-1:0] s1_exp_sum_q;
   logic s1_sign_q;
 
-  assign mant_a = {1'b1, a_i[FracW-1:0]};
-  assign mant_b = {1'b1, b_i[FracW-1:0]};
+  assign mant_a = {1'b1, a_i[Fp32FracW-1:0]};
+  assign mant_b = {1'b1, b_i[Fp32FracW-1:0]};
 
   // A zero exponent on either side is a zero operand, so the product underflows.
   always_ff @(posedge clk_i) begin
     s1_part_lo_q <= PartW'(mant_a * mant_b[SplitW-1:0]);
-    s1_part_hi_q <= PartW'(mant_a * mant_b[MantW-1:SplitW]);
-    if (a_i[MagW-1:FracW] == '0 || b_i[MagW-1:FracW] == '0) begin
+    s1_part_hi_q <= PartW'(mant_a * mant_b[Fp32MantW-1:SplitW]);
+    if (a_i[Fp32MagW-1:Fp32FracW] == '0 || b_i[Fp32MagW-1:Fp32FracW] == '0) begin
       s1_exp_sum_q <= '0;
     end else begin
-      s1_exp_sum_q <= ExpSumW'(a_i[MagW-1:FracW]) + ExpSumW'(b_i[MagW-1:FracW]);
+      s1_exp_sum_q <= ExpSumW'(a_i[Fp32MagW-1:Fp32FracW]) + ExpSumW'(b_i[Fp32MagW-1:Fp32FracW]);
     end
     s1_sign_q <= a_i[Fp32W-1] ^ b_i[Fp32W-1] ^ neg_i;
   end
@@ -72,37 +63,24 @@ module krl_fp_mul
 
   // Stage 3: normalize by one bit, round and pack
   logic high;
-  logic [MantW-1:0] mant;
-  logic guard, sticky, round_up;
-  logic [MantW:0] mant_rounded;
-  exp_calc_t exp_rounded;
+  logic [Fp32MantW-1:0] mant;
+  logic guard, sticky;
+  krl_fp_exp_t exponent;
   fp32_t result;
 
   always_comb begin
     high = s2_product_q[ProdW-1];
     if (high) begin
-      mant   = s2_product_q[ProdW-1-:MantW];
-      guard  = s2_product_q[ProdW-1-MantW];
-      sticky = |s2_product_q[ProdW-2-MantW:0];
+      mant   = s2_product_q[ProdW-1-:Fp32MantW];
+      guard  = s2_product_q[ProdW-1-Fp32MantW];
+      sticky = |s2_product_q[ProdW-2-Fp32MantW:0];
     end else begin
-      mant   = s2_product_q[ProdW-2-:MantW];
-      guard  = s2_product_q[ProdW-2-MantW];
-      sticky = |s2_product_q[ProdW-3-MantW:0];
+      mant   = s2_product_q[ProdW-2-:Fp32MantW];
+      guard  = s2_product_q[ProdW-2-Fp32MantW];
+      sticky = |s2_product_q[ProdW-3-Fp32MantW:0];
     end
-    round_up = guard && (sticky || mant[0]);
-    mant_rounded = {1'b0, mant} + (MantW + 1)'(round_up);
-    exp_rounded = exp_calc_t'(s2_exp_sum_q) - exp_calc_t'(Bias - 1) - exp_calc_t'(!high)
-                + exp_calc_t'(mant_rounded[MantW]);
-
-    if (exp_rounded >= exp_calc_t'(ExpMax)) begin
-      result = {s2_sign_q, ExpMax, {FracW{1'b0}}};
-    end else if (exp_rounded <= 0) begin
-      result = {s2_sign_q, {(Fp32W - 1) {1'b0}}};
-    end else if (mant_rounded[MantW]) begin
-      result = {s2_sign_q, exp_rounded[ExpW-1:0], {FracW{1'b0}}};
-    end else begin
-      result = {s2_sign_q, exp_rounded[ExpW-1:0], mant_rounded[FracW-1:0]};
-    end
+    exponent = krl_fp_exp_t'(s2_exp_sum_q) - krl_fp_exp_t'(Fp32Bias - 1) - krl_fp_exp_t'(!high);
+    result   = fp32_round_pack(s2_sign_q, exponent, mant, guard, sticky);
   end
 
   // Hold to the operator latency

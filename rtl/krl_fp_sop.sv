@@ -24,26 +24,17 @@ module krl_fp_sop
 
   localparam int unsigned Stages = 6;
 
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam int unsigned Bias = 127;
-  localparam logic [ExpW-1:0] ExpMax = '1;
-  localparam int unsigned ProdW = 2 * MantW;
-  localparam int unsigned SplitW = MantW / 2;
-  localparam int unsigned PartW = MantW + SplitW;
-  localparam int unsigned ExpSumW = ExpW + 1;
+  localparam int unsigned ProdW = 2 * Fp32MantW;
+  localparam int unsigned SplitW = Fp32MantW / 2;
+  localparam int unsigned PartW = Fp32MantW + SplitW;
+  localparam int unsigned ExpSumW = Fp32ExpW + 1;
   localparam int unsigned ZerosW = $clog2(ProdW);
   localparam int unsigned ShiftW = $clog2(WinW + 1);
   localparam int unsigned SumW = WinW + $clog2(NumTerms) + 1;
   localparam int unsigned AbsW = SumW - 1;
   localparam int unsigned AbsCountW = $clog2(AbsW + 1);
   localparam int unsigned CountW = $clog2(NumTerms + 1);
-  localparam int unsigned ExpCalcW = ExpW + 4;
   localparam int unsigned NumRows = NumTerms + 1;
-
-  typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
   // The instance states the latency that its schedule expects.
   if (Latency != Stages) begin : g_bad_latency
@@ -54,10 +45,10 @@ module krl_fp_sop
     $error("krl_fp_sop window must hold a full product");
   end
 
-  function automatic logic [ZerosW-1:0] trailing_zeros(logic [MantW-1:0] value);
+  function automatic logic [ZerosW-1:0] trailing_zeros(logic [Fp32MantW-1:0] value);
     logic [ZerosW-1:0] count;
-    count = ZerosW'(MantW - 1);
-    for (int i = MantW - 1; i >= 0; i--) begin
+    count = ZerosW'(Fp32MantW - 1);
+    for (int i = Fp32MantW - 1; i >= 0; i--) begin
       if (value[i]) begin
         count = ZerosW'(i);
       end
@@ -97,15 +88,16 @@ module krl_fp_sop
 
   always_comb begin
     for (int i = 0; i < NumTerms; i++) begin
-      logic [MantW-1:0] mant_a, mant_b;
-      mant_a = {1'b1, a_i[i][FracW-1:0]};
-      mant_b = {1'b1, PowerOfTwoB ? FracW'(0) : b_i[i][FracW-1:0]};
-      nonzero[i] = (a_i[i][MagW-1:FracW] != '0) && (b_i[i][MagW-1:FracW] != '0);
+      logic [Fp32MantW-1:0] mant_a, mant_b;
+      mant_a = {1'b1, a_i[i][Fp32FracW-1:0]};
+      mant_b = {1'b1, PowerOfTwoB ? Fp32FracW'(0) : b_i[i][Fp32FracW-1:0]};
+      nonzero[i] = (a_i[i][Fp32MagW-1:Fp32FracW] != '0) && (b_i[i][Fp32MagW-1:Fp32FracW] != '0);
       part_lo[i] = PartW'(mant_a * mant_b[SplitW-1:0]);
-      part_hi[i] = PartW'(mant_a * mant_b[MantW-1:SplitW]);
+      part_hi[i] = PartW'(mant_a * mant_b[Fp32MantW-1:SplitW]);
       exp_sum[i] = '0;
       if (nonzero[i]) begin
-        exp_sum[i] = ExpSumW'(a_i[i][MagW-1:FracW]) + ExpSumW'(b_i[i][MagW-1:FracW]);
+        exp_sum[i] = ExpSumW'(a_i[i][Fp32MagW-1:Fp32FracW])
+            + ExpSumW'(b_i[i][Fp32MagW-1:Fp32FracW]);
       end
       zeros[i] = ZerosW'(trailing_zeros(mant_a)) + ZerosW'(trailing_zeros(mant_b));
       sign[i]  = a_i[i][Fp32W-1] ^ b_i[i][Fp32W-1] ^ neg_i[i];
@@ -277,44 +269,33 @@ module krl_fp_sop
   );
 
   logic [AbsW-1:0] s5_norm_q;
-  exp_calc_t s5_exp_q;
+  krl_fp_exp_t s5_exp_q;
   logic s5_sign_q, s5_sticky_q, s5_zero_q;
 
-  // Window bit 0 weighs 2^(exp_max - WinW - 2 * Bias - 2 * FracW + ProdW).
+  // Window bit 0 weighs 2^(exp_max - WinW - 2 * Fp32Bias - 2 * Fp32FracW + ProdW).
   always_ff @(posedge clk_i) begin
     s5_norm_q <= s4_mag_q << mag_zeros;
-    s5_exp_q    <= exp_calc_t'(s4_exp_max_q) + exp_calc_t'(AbsW - 1) - exp_calc_t'(mag_zeros)
-                 - exp_calc_t'(WinW) - exp_calc_t'(Bias) + exp_calc_t'(ProdW - 2 * FracW);
+    s5_exp_q    <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1)
+                 - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(Fp32Bias)
+                 + krl_fp_exp_t'(ProdW - 2 * Fp32FracW);
     s5_sign_q <= s4_sign_q;
     s5_sticky_q <= s4_sticky_q;
     s5_zero_q <= s4_mag_q == '0;
   end
 
   // Stage 6: round and pack
-  logic [MantW-1:0] mant;
-  logic guard, sticky, round_up;
-  logic [MantW:0] mant_rounded;
-  exp_calc_t exp_rounded;
+  logic [Fp32MantW-1:0] mant;
+  logic guard, sticky;
   fp32_t result;
 
   always_comb begin
-    mant = s5_norm_q[AbsW-1-:MantW];
-    guard = s5_norm_q[AbsW-1-MantW];
-    sticky = (|s5_norm_q[AbsW-2-MantW:0]) || s5_sticky_q;
-    round_up = guard && (sticky || mant[0]);
-    mant_rounded = {1'b0, mant} + (MantW + 1)'(round_up);
-    exp_rounded = s5_exp_q + exp_calc_t'(mant_rounded[MantW]);
-
+    mant   = s5_norm_q[AbsW-1-:Fp32MantW];
+    guard  = s5_norm_q[AbsW-1-Fp32MantW];
+    sticky = (|s5_norm_q[AbsW-2-Fp32MantW:0]) || s5_sticky_q;
     if (s5_zero_q) begin
       result = '0;
-    end else if (exp_rounded >= exp_calc_t'(ExpMax)) begin
-      result = {s5_sign_q, ExpMax, {FracW{1'b0}}};
-    end else if (exp_rounded <= 0) begin
-      result = {s5_sign_q, {(Fp32W - 1) {1'b0}}};
-    end else if (mant_rounded[MantW]) begin
-      result = {s5_sign_q, exp_rounded[ExpW-1:0], {FracW{1'b0}}};
     end else begin
-      result = {s5_sign_q, exp_rounded[ExpW-1:0], mant_rounded[FracW-1:0]};
+      result = fp32_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
     end
   end
 
@@ -327,7 +308,7 @@ module krl_fp_sop
     logic [NumTerms-1:0] b_fraction_set;
 
     for (genvar i = 0; i < NumTerms; i++) begin : g_term
-      assign b_fraction_set[i] = b_i[i][FracW-1:0] != '0;
+      assign b_fraction_set[i] = b_i[i][Fp32FracW-1:0] != '0;
     end
 
     power_of_two_b_a :

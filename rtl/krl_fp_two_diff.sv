@@ -23,19 +23,14 @@ module krl_fp_two_diff
     $error("krl_fp_two_diff has a fixed latency of five cycles");
   end
 
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam logic [ExpW-1:0] ExpMax = '1;
   // Beyond this exponent gap the smaller operand is under half an ulp of the larger one.
-  localparam int unsigned FarGap = MantW + 2;
+  localparam int unsigned FarGap = Fp32MantW + 2;
   localparam int unsigned NearGapMax = FarGap - 1;
-  localparam int unsigned SumW = MantW + NearGapMax + 1;
+  localparam int unsigned SumW = Fp32MantW + NearGapMax + 1;
   localparam int unsigned SumCountW = $clog2(SumW + 1);
-  localparam int unsigned LowW = SumW - MantW;
+  localparam int unsigned LowW = SumW - Fp32MantW;
   localparam int unsigned LowCountW = $clog2(LowW + 1);
-  localparam int unsigned ExpCalcW = ExpW + 3;
+  localparam int unsigned ExpCalcW = Fp32ExpW + 3;
   localparam int unsigned ShiftW = $clog2(NearGapMax + 1);
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
@@ -43,15 +38,15 @@ module krl_fp_two_diff
   // Magnitude order
   fp32_t minuend, subtrahend, larger, smaller;
   logic swap;
-  logic [ExpW-1:0] gap;
+  logic [Fp32ExpW-1:0] gap;
 
   always_comb begin
     minuend = a_i;
     subtrahend = {~b_i[Fp32W-1], b_i[Fp32W-2:0]};
-    swap = subtrahend[MagW-1:0] > minuend[MagW-1:0];
+    swap = subtrahend[Fp32MagW-1:0] > minuend[Fp32MagW-1:0];
     larger = swap ? subtrahend : minuend;
     smaller = swap ? minuend : subtrahend;
-    gap = larger[MagW-1:FracW] - smaller[MagW-1:FracW];
+    gap = larger[Fp32MagW-1:Fp32FracW] - smaller[Fp32MagW-1:Fp32FracW];
   end
 
   fp32_t s1_larger_q, s1_smaller_q;
@@ -62,15 +57,15 @@ module krl_fp_two_diff
     s1_larger_q <= larger;
     s1_smaller_q <= smaller;
     s1_gap_q <= ShiftW'(gap);
-    s1_far_q <= (gap >= ExpW'(FarGap)) || (smaller[MagW-1:FracW] == '0);
+    s1_far_q <= (gap >= Fp32ExpW'(FarGap)) || (smaller[Fp32MagW-1:Fp32FracW] == '0);
   end
 
   // Exact sum of the near case
   logic [SumW-1:0] larger_aligned, smaller_mant, near_sum;
 
   always_comb begin
-    larger_aligned = SumW'({1'b1, s1_larger_q[FracW-1:0]}) << s1_gap_q;
-    smaller_mant   = SumW'({1'b1, s1_smaller_q[FracW-1:0]});
+    larger_aligned = SumW'({1'b1, s1_larger_q[Fp32FracW-1:0]}) << s1_gap_q;
+    smaller_mant   = SumW'({1'b1, s1_smaller_q[Fp32FracW-1:0]});
     if (s1_larger_q[Fp32W-1] != s1_smaller_q[Fp32W-1]) begin
       near_sum = larger_aligned - smaller_mant;
     end else begin
@@ -109,31 +104,31 @@ module krl_fp_two_diff
     s3_larger_q <= s2_larger_q;
     s3_smaller_q <= s2_smaller_q;
     s3_norm_q <= s2_sum_q << sum_zeros;
-    s3_exp_q   <= exp_calc_t'(s2_smaller_q[MagW-1:FracW]) + exp_calc_t'(SumW - 1 - FracW)
-                - exp_calc_t'(sum_zeros);
+    s3_exp_q   <= exp_calc_t'(s2_smaller_q[Fp32MagW-1:Fp32FracW])
+                + exp_calc_t'(SumW - 1 - Fp32FracW) - exp_calc_t'(sum_zeros);
     s3_zero_q <= s2_sum_q == '0;
     s3_far_q <= s2_far_q;
   end
 
   // Round the high part
-  logic [MantW-1:0] hi_mant;
-  logic [ LowW-1:0] low_bits;
+  logic [Fp32MantW-1:0] hi_mant;
+  logic [LowW-1:0] low_bits;
   logic guard, sticky, round_up;
-  logic [ MantW:0] hi_rounded;
+  logic [Fp32MantW:0] hi_rounded;
   logic [LowW-1:0] lo_mag;
 
   always_comb begin
-    hi_mant = s3_norm_q[SumW-1-:MantW];
+    hi_mant = s3_norm_q[SumW-1-:Fp32MantW];
     low_bits = s3_norm_q[LowW-1:0];
     guard = low_bits[LowW-1];
     sticky = |low_bits[LowW-2:0];
     round_up = guard && (sticky || hi_mant[0]);
-    hi_rounded = {1'b0, hi_mant} + (MantW + 1)'(round_up);
+    hi_rounded = {1'b0, hi_mant} + (Fp32MantW + 1)'(round_up);
     lo_mag = round_up ? LowW'(~low_bits + 1'b1) : low_bits;
   end
 
   fp32_t s4_larger_q, s4_smaller_q;
-  logic [FracW-1:0] s4_hi_frac_q;
+  logic [Fp32FracW-1:0] s4_hi_frac_q;
   exp_calc_t s4_hi_exp_q, s4_ref_exp_q;
   logic [LowW-1:0] s4_lo_mag_q;
   logic s4_sign_q, s4_lo_sign_q;
@@ -143,8 +138,8 @@ module krl_fp_two_diff
   always_ff @(posedge clk_i) begin
     s4_larger_q  <= s3_larger_q;
     s4_smaller_q <= s3_smaller_q;
-    s4_hi_frac_q <= hi_rounded[MantW] ? '0 : hi_rounded[FracW-1:0];
-    s4_hi_exp_q  <= s3_exp_q + exp_calc_t'(hi_rounded[MantW]);
+    s4_hi_frac_q <= hi_rounded[Fp32MantW] ? '0 : hi_rounded[Fp32FracW-1:0];
+    s4_hi_exp_q  <= s3_exp_q + exp_calc_t'(hi_rounded[Fp32MantW]);
     s4_ref_exp_q <= s3_exp_q;
     s4_lo_mag_q  <= lo_mag;
     s4_sign_q    <= s3_larger_q[Fp32W-1];
@@ -168,13 +163,13 @@ module krl_fp_two_diff
 
   always_comb begin
     lo_norm = s4_lo_mag_q << lo_zeros;
-    lo_exp = s4_ref_exp_q - exp_calc_t'(MantW) - exp_calc_t'(lo_zeros);
+    lo_exp = s4_ref_exp_q - exp_calc_t'(Fp32MantW) - exp_calc_t'(lo_zeros);
 
-    hi = {s4_sign_q, s4_hi_exp_q[ExpW-1:0], s4_hi_frac_q};
+    hi = {s4_sign_q, s4_hi_exp_q[Fp32ExpW-1:0], s4_hi_frac_q};
     if (lo_norm == '0 || lo_exp <= 0) begin
       lo = {s4_lo_sign_q, {(Fp32W - 1) {1'b0}}};
     end else begin
-      lo = {s4_lo_sign_q, lo_exp[ExpW-1:0], lo_norm[LowW-2-:FracW]};
+      lo = {s4_lo_sign_q, lo_exp[Fp32ExpW-1:0], lo_norm[LowW-2-:Fp32FracW]};
     end
 
     if (s4_far_q) begin
@@ -183,8 +178,8 @@ module krl_fp_two_diff
     end else if (s4_zero_q) begin
       hi = '0;
       lo = '0;
-    end else if (s4_hi_exp_q >= exp_calc_t'(ExpMax)) begin
-      hi = {s4_sign_q, ExpMax, {FracW{1'b0}}};
+    end else if (s4_hi_exp_q >= exp_calc_t'(Fp32ExpMax)) begin
+      hi = {s4_sign_q, Fp32ExpMax, {Fp32FracW{1'b0}}};
       lo = '0;
     end else if (s4_hi_exp_q <= 0) begin
       hi = {s4_sign_q, {(Fp32W - 1) {1'b0}}};

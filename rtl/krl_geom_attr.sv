@@ -40,17 +40,11 @@ module krl_geom_attr
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
   localparam int unsigned CrossWinW = 96;
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam logic [ExpW-1:0] ExpMax = '1;
-  localparam int unsigned Bias = 127;
   localparam int unsigned SizeW = ExtentW + 1;
   localparam int unsigned AreaW = 2 * SizeW;
   localparam int unsigned AreaCountW = $clog2(AreaW + 1);
-  localparam int unsigned AreaLowW = AreaW - MantW;
-  localparam int unsigned ExpCalcW = ExpW + 2;
+  localparam int unsigned AreaLowW = AreaW - Fp32MantW;
+  localparam int unsigned ExpCalcW = Fp32ExpW + 2;
 
   // Schedule in cycles after the hit is presented
   localparam int unsigned DiffLat = 5;
@@ -93,11 +87,11 @@ module krl_geom_attr
     for (int k = 0; k < NumVerts; k++) begin
       for (int j = 0; j < NumCoords; j++) begin
         uv[k][j] = in_i.record.uv[k][j];
-        if (uv[k][j][MagW-1:FracW] == ExpMax) begin
+        if (uv[k][j][Fp32MagW-1:Fp32FracW] == Fp32ExpMax) begin
           record_err = 1'b1;
         end
-        if (uv[k][j][MagW-1:FracW] == '0) begin
-          uv[k][j][MagW-1:0] = '0;
+        if (uv[k][j][Fp32MagW-1:Fp32FracW] == '0) begin
+          uv[k][j][Fp32MagW-1:0] = '0;
         end
       end
     end
@@ -215,25 +209,25 @@ module krl_geom_attr
 
   always_ff @(posedge clk_i) begin
     area_norm_q <= area_q << area_zeros;
-    area_exp_q  <= exp_calc_t'(Bias + AreaW - 1) - exp_calc_t'(area_zeros);
+    area_exp_q  <= exp_calc_t'(Fp32Bias + AreaW - 1) - exp_calc_t'(area_zeros);
   end
 
-  logic [MantW-1:0] area_mant;
+  logic [Fp32MantW-1:0] area_mant;
   logic area_round_up;
-  logic [MantW:0] area_rounded;
+  logic [Fp32MantW:0] area_rounded;
 
   always_comb begin
-    area_mant = area_norm_q[AreaW-1-:MantW];
+    area_mant = area_norm_q[AreaW-1-:Fp32MantW];
     area_round_up = area_norm_q[AreaLowW-1] && ((|area_norm_q[AreaLowW-2:0]) || area_mant[0]);
-    area_rounded = {1'b0, area_mant} + (MantW + 1)'(area_round_up);
+    area_rounded = {1'b0, area_mant} + (Fp32MantW + 1)'(area_round_up);
   end
 
   // Extents are at least one, so the product is never zero.
   always_ff @(posedge clk_i) begin
-    if (area_rounded[MantW]) begin
-      area_fp_q <= {1'b0, ExpW'(area_exp_q + 1'b1), {FracW{1'b0}}};
+    if (area_rounded[Fp32MantW]) begin
+      area_fp_q <= {1'b0, Fp32ExpW'(area_exp_q + 1'b1), {Fp32FracW{1'b0}}};
     end else begin
-      area_fp_q <= {1'b0, area_exp_q[ExpW-1:0], area_rounded[FracW-1:0]};
+      area_fp_q <= {1'b0, area_exp_q[Fp32ExpW-1:0], area_rounded[Fp32FracW-1:0]};
     end
   end
 

@@ -41,13 +41,6 @@ module krl_geom_pos
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned CrossWinW = 96;
   localparam int unsigned DotWinW = 64;
-  localparam fp32_t FpOne = 32'h3f80_0000;
-  localparam fp32_t FpTwo = 32'h4000_0000;
-  localparam fp32_t FpMaxFinite = 32'h7f7f_ffff;
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam int unsigned Bias = 127;
   localparam int unsigned QTerms = 4;
   localparam int unsigned GramTerms = 3 * NumAxes;
   localparam int unsigned GramWinW = 48;
@@ -177,7 +170,7 @@ module krl_geom_pos
       cross_xy = cross_terms(edge1_q[AxisZ], edge2[AxisX], edge1_q[AxisX], edge2[AxisZ]);
       cross_zw = '0;
       cross_zw.a[1:0] = {in_q.gamma, in_q.w};
-      cross_zw.b[1:0] = {in_q.t, FpOne};
+      cross_zw.b[1:0] = {in_q.t, Fp32One};
     end
   end
 
@@ -341,7 +334,7 @@ module krl_geom_pos
       ) u_q (
           .clk_i(clk_i),
           .a_i  (q_a),
-          .b_i  ({FpTwo, FpTwo, FpOne, FpOne}),
+          .b_i  ({Fp32Two, Fp32Two, Fp32One, Fp32One}),
           .neg_i(4'b0011),
           .res_o(q_res[k])
       );
@@ -381,19 +374,19 @@ module krl_geom_pos
     fp32_t rcp_fp;
     logic signed [SfuExpW:0] rcp_exp;
 
-    assign rcp_exp = (SfuExpW + 1)'(sfu_rsp_i[LaneRcp].exp) + (SfuExpW + 1)'(Bias);
+    assign rcp_exp = (SfuExpW + 1)'(sfu_rsp_i[LaneRcp].exp) + (SfuExpW + 1)'(Fp32Bias);
 
     always_comb begin
       if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf || rcp_exp <= 0) begin
         rcp_fp = '0;
-      end else if (rcp_exp >= (SfuExpW + 1)'(2 ** ExpW - 1)) begin
-        rcp_fp = FpMaxFinite;
+      end else if (rcp_exp >= (SfuExpW + 1)'(Fp32ExpMax)) begin
+        rcp_fp = Fp32MaxFinite;
       end else begin
         rcp_fp = {
           1'b0,
-          rcp_exp[ExpW-1:0],
+          rcp_exp[Fp32ExpW-1:0],
           sfu_rsp_i[LaneRcp].mant[LogFracW-1:0],
-          {(FracW - LogFracW) {1'b0}}
+          {(Fp32FracW - LogFracW) {1'b0}}
         };
       end
     end
@@ -532,7 +525,7 @@ module krl_geom_pos
       ) u_side_lo (
           .clk_i(clk_i),
           .a_i  ({lo_a, side_hi[k]}),
-          .b_i  ({lo_b, FpOne}),
+          .b_i  ({lo_b, Fp32One}),
           .neg_i(5'b0011_1),
           .res_o(side_lo[k])
       );
@@ -562,7 +555,7 @@ module krl_geom_pos
     ) u_cross_low_xy (
         .clk_i(clk_i),
         .a_i  ({cross_low_xy.a, cross_xy_res}),
-        .b_i  ({cross_low_xy.b, FpOne}),
+        .b_i  ({cross_low_xy.b, Fp32One}),
         .neg_i({cross_low_xy.neg, 1'b1}),
         .res_o(cross_low_xy_res)
     );
@@ -574,7 +567,7 @@ module krl_geom_pos
     ) u_cross_low_z (
         .clk_i(clk_i),
         .a_i  ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
-        .b_i  ({cross_low_z.b, FpOne}),
+        .b_i  ({cross_low_z.b, Fp32One}),
         .neg_i({cross_low_z.neg, 1'b1}),
         .res_o(cross_low_z_res)
     );
@@ -637,21 +630,22 @@ module krl_geom_pos
     end
 
     // Scale both weights so that the larger lies in [1, 2); the ratio is all that matters.
-    logic [ExpW-1:0] b_exp_max;
+    logic [Fp32ExpW-1:0] b_exp_max;
     fp32_t b1_scaled, b2_scaled;
 
-    function automatic fp32_t rescale(fp32_t value, logic [ExpW-1:0] exp_max);
-      logic signed [ExpW+1:0] exp_new;
-      exp_new = (ExpW + 2)'(value[MagW-1:FracW]) - (ExpW + 2)'(exp_max) + (ExpW + 2)'(Bias);
-      if (value[MagW-1:FracW] == '0 || exp_new <= 0) begin
+    function automatic fp32_t rescale(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
+      logic signed [Fp32ExpW+1:0] exp_new;
+      exp_new = (Fp32ExpW + 2)'(value[Fp32MagW-1:Fp32FracW]) - (Fp32ExpW + 2)'(exp_max)
+          + (Fp32ExpW + 2)'(Fp32Bias);
+      if (value[Fp32MagW-1:Fp32FracW] == '0 || exp_new <= 0) begin
         return {value[Fp32W-1], {(Fp32W - 1) {1'b0}}};
       end
-      return {value[Fp32W-1], exp_new[ExpW-1:0], value[FracW-1:0]};
+      return {value[Fp32W-1], exp_new[Fp32ExpW-1:0], value[Fp32FracW-1:0]};
     endfunction
 
     always_comb begin
-      b_exp_max = (b1_hold[MagW-1:FracW] > b_res[MagW-1:FracW]) ? b1_hold[MagW-1:FracW] :
-          b_res[MagW-1:FracW];
+      b_exp_max = (b1_hold[Fp32MagW-1:Fp32FracW] > b_res[Fp32MagW-1:Fp32FracW]) ?
+          b1_hold[Fp32MagW-1:Fp32FracW] : b_res[Fp32MagW-1:Fp32FracW];
       b1_scaled = rescale(b1_hold, b_exp_max);
       b2_scaled = rescale(b_res, b_exp_max);
     end

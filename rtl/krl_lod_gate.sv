@@ -51,13 +51,6 @@ module krl_lod_gate
 
   localparam int unsigned NumLevels = Cfg.num_levels;
 
-  // FP32 fields
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MantW = FracW + 1;
-  localparam int unsigned ExpMax = (1 << ExpW) - 1;
-  localparam fp32_t FpOne = 32'h3f80_0000;
-
   // Pipeline schedule, in cycles after acceptance
   // The sum starts from the screened query, so the one spare cycle is taken by the answer level,
   // the narrowest value in flight.
@@ -77,13 +70,13 @@ module krl_lod_gate
 
   // Scaled width product and compare keys
   localparam int unsigned RcpSplitW = SfuMantW / 2;
-  localparam int unsigned PartLoW = MantW + RcpSplitW;
-  localparam int unsigned PartHiW = MantW + SfuMantW - RcpSplitW;
-  localparam int unsigned ProdW = MantW + SfuMantW;
+  localparam int unsigned PartLoW = Fp32MantW + RcpSplitW;
+  localparam int unsigned PartHiW = Fp32MantW + SfuMantW - RcpSplitW;
+  localparam int unsigned ProdW = Fp32MantW + SfuMantW;
   localparam int unsigned ProdFracW = ProdW - 1;
-  localparam int unsigned StickyW = ProdFracW - FracW;
+  localparam int unsigned StickyW = ProdFracW - Fp32FracW;
   localparam int unsigned ExpSumW = SfuExpW + 2;
-  localparam int unsigned KeyW = ExpW + FracW + 1;
+  localparam int unsigned KeyW = Fp32ExpW + Fp32FracW + 1;
 
   typedef logic signed [ExpSumW-1:0] exp_sum_t;
   typedef logic [KeyW-1:0] key_t;
@@ -96,9 +89,9 @@ module krl_lod_gate
   } scaled_key_t;
 
   typedef struct packed {
-    logic             sign;
-    logic [ExpW-1:0]  exponent;
-    logic [FracW-1:0] fraction;
+    logic                 sign;
+    logic [Fp32ExpW-1:0]  exponent;
+    logic [Fp32FracW-1:0] fraction;
   } fp32_fields_t;
 
   typedef struct packed {
@@ -235,7 +228,7 @@ module krl_lod_gate
   ) u_width (
       .clk_i(clk_i),
       .a_i  ({s1_query_q.gamma, s1_query_q.w}),
-      .b_i  ({s1_query_q.t, FpOne}),
+      .b_i  ({s1_query_q.t, Fp32One}),
       .neg_i('0),
       .res_o(width)
   );
@@ -255,7 +248,7 @@ module krl_lod_gate
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PartLoW-1:0] part_lo;
   logic [PartHiW-1:0] part_hi;
-  logic [MantW-1:0] width_mant;
+  logic [Fp32MantW-1:0] width_mant;
   exp_sum_t exp_sum;
   scale_flags_t flags;
 
@@ -306,8 +299,10 @@ module krl_lod_gate
       scaled_exp = s8_exp_sum_q;
     end
     scaled_key.below = scaled_exp < 0;
-    scaled_key.above = scaled_exp > exp_sum_t'(ExpMax);
-    scaled_key.key = {scaled_exp[ExpW-1:0], prod_frac[ProdFracW-1-:FracW], |prod_frac[StickyW-1:0]};
+    scaled_key.above = scaled_exp > exp_sum_t'(Fp32ExpMax);
+    scaled_key.key = {
+      scaled_exp[Fp32ExpW-1:0], prod_frac[ProdFracW-1-:Fp32FracW], |prod_frac[StickyW-1:0]
+    };
   end
 
   scaled_key_t  s9_key_q;

@@ -36,10 +36,6 @@ module krl_major_axis
   localparam int unsigned CoordV = 1;
   localparam int unsigned ImageTerms = 4;
   localparam int unsigned ImageWinW = 96;
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
-  localparam int unsigned MagW = ExpW + FracW;
-  localparam int unsigned Bias = 127;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
   localparam int unsigned SquareW = 2 * FixW;
@@ -126,22 +122,22 @@ module krl_major_axis
   end
 
   // Align both components to the larger exponent, 16 bits of magnitude
-  function automatic fix_t to_fix(fp32_t value, logic [ExpW-1:0] exp_max);
-    logic [ExpW-1:0] gap;
+  function automatic fix_t to_fix(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
+    logic [Fp32ExpW-1:0] gap;
     logic [FixW-1:0] magnitude;
-    gap = exp_max - value[MagW-1:FracW];
-    magnitude = (value[MagW-1:FracW] == '0 || gap >= ExpW'(FixW)) ? '0 :
-        {1'b1, value[FracW-1-:FixW-1]} >> gap;
+    gap = exp_max - value[Fp32MagW-1:Fp32FracW];
+    magnitude = (value[Fp32MagW-1:Fp32FracW] == '0 || gap >= Fp32ExpW'(FixW)) ? '0 :
+        {1'b1, value[Fp32FracW-1-:FixW-1]} >> gap;
     return value[Fp32W-1] ? -fix_t'(magnitude) : fix_t'(magnitude);
   endfunction
 
-  logic [ExpW-1:0] exp_max;
+  logic [Fp32ExpW-1:0] exp_max;
   fix_pair_t fix_in;
   fix_pair_t [FixSlot:0] fix_q;
 
   always_comb begin
-    exp_max = (image_u_q[MagW-1:FracW] > image[MagW-1:FracW]) ? image_u_q[MagW-1:FracW] :
-        image[MagW-1:FracW];
+    exp_max = (image_u_q[Fp32MagW-1:Fp32FracW] > image[Fp32MagW-1:Fp32FracW]) ?
+        image_u_q[Fp32MagW-1:Fp32FracW] : image[Fp32MagW-1:Fp32FracW];
     fix_in.u = to_fix(image_u_q, exp_max);
     fix_in.v = to_fix(image, exp_max);
     fix_in.zero = exp_max == '0;
@@ -166,11 +162,11 @@ module krl_major_axis
 
   always_comb begin
     if (length_q[LengthW-1]) begin
-      length_fp = {1'b0, ExpW'(Bias + LengthW - 1), length_q[LengthW-2-:FracW]};
+      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 1), length_q[LengthW-2-:Fp32FracW]};
     end else if (length_q[LengthW-2]) begin
-      length_fp = {1'b0, ExpW'(Bias + LengthW - 2), length_q[LengthW-3-:FracW]};
+      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 2), length_q[LengthW-3-:Fp32FracW]};
     end else begin
-      length_fp = {1'b0, ExpW'(Bias + LengthW - 3), length_q[LengthW-4-:FracW]};
+      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 3), length_q[LengthW-4-:Fp32FracW]};
     end
   end
 

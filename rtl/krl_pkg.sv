@@ -91,7 +91,44 @@ package krl_pkg;
   // Geometry-LOD gate
   localparam int unsigned GateLatency = 12;
 
+  // FP32 format
+  localparam int unsigned Fp32ExpW = 8;
+  localparam int unsigned Fp32FracW = 23;
+  localparam int unsigned Fp32MantW = Fp32FracW + 1;
+  localparam int unsigned Fp32MagW = Fp32ExpW + Fp32FracW;
+  localparam int unsigned Fp32Bias = 127;
+  localparam logic [Fp32ExpW-1:0] Fp32ExpMax = '1;
+  localparam int unsigned Fp32ExpCalcW = Fp32ExpW + 4;
+
   typedef logic [Fp32W-1:0] fp32_t;
+  typedef logic signed [Fp32ExpCalcW-1:0] krl_fp_exp_t;
+
+  localparam fp32_t Fp32One = 32'h3f80_0000;
+  localparam fp32_t Fp32Two = 32'h4000_0000;
+  localparam fp32_t Fp32MaxFinite = 32'h7f7f_ffff;
+
+  // Round to nearest even and pack
+  // The exponent is biased and belongs to the leading mantissa bit. A result whose rounded
+  // exponent is zero or less is flushed to a zero of its sign, and one that reaches the maximum
+  // exponent saturates to infinity.
+  function automatic fp32_t fp32_round_pack(logic sign, krl_fp_exp_t exponent,
+                                            logic [Fp32MantW-1:0] mant, logic guard, logic sticky);
+    logic                      round_up;
+    logic        [Fp32MantW:0] mant_rounded;
+    krl_fp_exp_t               exp_rounded;
+    round_up     = guard && (sticky || mant[0]);
+    mant_rounded = {1'b0, mant} + (Fp32MantW + 1)'(round_up);
+    exp_rounded  = exponent + krl_fp_exp_t'(mant_rounded[Fp32MantW]);
+    if (exp_rounded >= krl_fp_exp_t'(Fp32ExpMax)) begin
+      return {sign, Fp32ExpMax, {Fp32FracW{1'b0}}};
+    end
+    if (exp_rounded <= 0) begin
+      return {sign, {(Fp32W - 1) {1'b0}}};
+    end
+    // A carry out of the mantissa leaves its fraction bits zero.
+    return {sign, exp_rounded[Fp32ExpW-1:0], mant_rounded[Fp32FracW-1:0]};
+  endfunction
+
   typedef logic signed [LogW-1:0] krl_log_t;
   typedef logic signed [LodW-1:0] krl_lod_t;
 
