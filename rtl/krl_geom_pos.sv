@@ -379,7 +379,7 @@ module krl_geom_pos
     always_comb begin
       if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf || rcp_exp <= 0) begin
         rcp_fp = '0;
-      end else if (rcp_exp >= (SfuExpW + 1)'(Fp32ExpMax)) begin
+      end else if (rcp_exp >= (SfuExpW + 1)'(2 ** Fp32ExpW - 1)) begin
         rcp_fp = Fp32MaxFinite;
       end else begin
         rcp_fp = {
