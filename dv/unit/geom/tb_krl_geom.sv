@@ -205,6 +205,26 @@ module tb_krl_geom;
     return v;
   endfunction
 
+  // A sum just below a power of two that rounds up into the next binade. It draws no random
+  // numbers, so that the random vectors stay the same.
+  function automatic sop_vec_t gen_sop_carry(int terms, longint unsigned step);
+    sop_vec_t v;
+    logic [7:0] exponent;
+    v.a = new[terms];
+    v.b = new[terms];
+    v.neg = new[terms];
+    v.strict = 1'b1;
+    exponent = 8'(40 + step % 160);
+    for (int i = 0; i < terms; i++) begin
+      v.a[i]   = 32'h0;
+      v.b[i]   = 32'h3f80_0000;
+      v.neg[i] = step[0];
+    end
+    v.a[0] = {1'b0, exponent, 23'h7f_ffff};
+    v.a[1] = {1'b0, exponent - 8'd24, 23'h40_0000};
+    return v;
+  endfunction
+
   int sop_checked[5] = '{0, 0, 0, 0, 0};
   int sop_loose[5] = '{0, 0, 0, 0, 0};
   int sop_not_nearest[5] = '{0, 0, 0, 0, 0};
@@ -352,6 +372,7 @@ module tb_krl_geom;
     if (sop3_queue.size() > SopLat) check_sop(1, sop3_queue.pop_front(), sop3_res);
     if (sop2_queue.size() > SopLat) check_sop(2, sop2_queue.pop_front(), sop2_res);
     v = gen_sop(8);
+    if (cycle % 1024 == 512) v = gen_sop_carry(8, cycle / 1024);
     for (int i = 0; i < 8; i++) begin
       sop8_a[i]   <= v.a[i];
       sop8_b[i]   <= v.b[i];
@@ -359,6 +380,7 @@ module tb_krl_geom;
     end
     sop8_queue.push_back(v);
     v = gen_sop(3);
+    if (cycle % 1024 == 512) v = gen_sop_carry(3, cycle / 1024);
     for (int i = 0; i < 3; i++) begin
       sop3_a[i]   <= v.a[i];
       sop3_b[i]   <= v.b[i];
@@ -366,6 +388,7 @@ module tb_krl_geom;
     end
     sop3_queue.push_back(v);
     v = gen_sop(2);
+    if (cycle % 1024 == 512) v = gen_sop_carry(2, cycle / 1024);
     for (int i = 0; i < 2; i++) begin
       sop2_a[i]   <= v.a[i];
       sop2_b[i]   <= v.b[i];

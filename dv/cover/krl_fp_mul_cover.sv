@@ -1,0 +1,36 @@
+// FP32 product cover points: round and pack outcomes
+module krl_fp_mul_cover
+  import krl_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        sign,
+    input logic                        zero_operand,
+    input krl_fp_exp_t                 exponent,
+    input logic        [Fp32MantW-1:0] mant,
+    input logic                        guard,
+    input logic                        sticky,
+    input fp32_t                       result
+);
+
+  logic round_up, carry;
+  krl_fp_exp_t exp_rounded;
+  fp32_t infinity, signed_zero, carried;
+
+  assign round_up    = guard && (sticky || mant[0]);
+  assign carry       = round_up && (&mant);
+  assign exp_rounded = exponent + krl_fp_exp_t'(carry);
+  assign infinity    = {sign, Fp32ExpMax, {Fp32FracW{1'b0}}};
+  assign signed_zero = {sign, {(Fp32W - 1) {1'b0}}};
+  assign carried     = {sign, exp_rounded[Fp32ExpW-1:0], {Fp32FracW{1'b0}}};
+
+  // The operator has no valid or reset, so an idle cycle counts as well. A zero operand
+  // flushes too, so the flush point asks for two nonzero operands.
+  saturate_c :
+  cover property (@(posedge clk_i) exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
+  flush_c :
+  cover property (@(posedge clk_i) !zero_operand && exp_rounded <= 0 && result == signed_zero);
+  carry_c :
+  cover property (@(posedge clk_i)
+    carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax) && result == carried);
+
+endmodule
