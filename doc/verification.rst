@@ -404,12 +404,40 @@ every feature and the minimal build none. Code that no build elaborates has
 no coverage points, so it is not counted at all.
 
 The cover points are SVA ``cover property`` statements in bind modules under
-``dv/cover/``, one module per unit. ``dv/cover/krl_cover_binds.sv`` binds them
-into the RTL, so the RTL carries none of them, and every top-level build
+``dv/cover/``, one module per unit and one per FP32 operator.
+``dv/cover/krl_cover_binds.sv`` and ``dv/cover/krl_fp_cover_binds.sv`` bind
+them into the RTL, so the RTL carries none of them, and every top-level build
 reads them through ``dv/cover/krl_cover.f``. That list also holds
 ``dv/cover/krl_cover.vlt``, which turns coverage off in the testbench files.
 The testbench's one large initial block otherwise dominates the compile
-time of an instrumented build. Every cover point must be hit at least once.
+time of an instrumented build. There are 135 cover points, and every one must
+be hit at least once. A point is counted by its source line, summed over
+every instance of its module and over both builds, so a point that only some
+instances can reach is not a miss.
+
+Rounding outcomes
+-----------------
+
+``krl_fp_sop`` and ``krl_fp_mul`` round to nearest even, flush and saturate
+in one package function, ``fp32_round_pack``, and Verilator places no line or
+branch points in package functions. We count its outcomes with the cover
+points of ``krl_fp_sop_cover`` and ``krl_fp_mul_cover`` instead. They are bound
+by module onto the signals around the call (the biased exponent, the
+mantissa, guard and sticky bits fed to it, and the packed result), and each
+point asks for both the outcome and the result it must give. A flush of the
+product only counts with two nonzero operands, because a zero operand is
+also packed as a flush. The exact zero of a sum only counts when some
+product of that sum was nonzero.
+
+Note that the operators have no valid signal or reset, so a cycle that
+carries no transfer can hit a point. In the top-level tests, operand
+registers that reset does not clear start with random values, and these
+reach the saturation points and the product flush. The geometry unit
+testbench therefore reads the two cover modules and
+``dv/cover/krl_fp_cover_binds.sv`` as well, and drives a checked vector into
+its operators on every cycle. Every 1,024 cycles it replaces a random sum by
+one just below a power of two that rounds up into the next binade, because
+its random sums did not reach the carry of ``krl_fp_sop``.
 
 Exclusions
 ----------
@@ -419,7 +447,8 @@ entry with its reason. Where possible a line is named by a pattern on its
 source text, so the entry follows later edits. There are four kinds:
 
 * files with no procedural code, which carry no coverage points at all
-  (``krl_pkg``, whose functions are called from continuous assignments, the
+  (``krl_pkg``, whose functions are called from continuous assignments and
+  whose rounding outcomes have cover points of their own, the
   ``krl_ram_1r1w`` wrapper, the structural ``krl_sfu``, and the simulation
   models of the register-file macros),
 * constant functions that size carry-save trees and pipelines at elaboration
@@ -907,6 +936,63 @@ coverage`` checks on every run that each point is hit at least once.
      - 1 (``cover``)
      - 2 (``cover``)
      - 3 (``query_special``)
+
+The rounding outcome points were counted separately, with the instrumented
+builds of ``make test`` run by hand (``dv/unit/geom/run.sh`` and
+``dv/run_tests.sh``), on the geometry unit testbench (the operator bench and
+the bench with both features) and on five top-level tests of the default
+build (``smoke``, ``random``, ``plane``, ``accuracy`` and ``cover``). The
+other top-level tests and the minimal build were not part of this count.
+
+.. list-table:: Rounding outcome cover points, counts summed over every instance
+   :header-rows: 1
+   :widths: 22 36 14 14 14
+
+   * - Cover point
+     - Event
+     - Operator bench
+     - Feature bench
+     - Five top-level tests
+   * - ``krl_fp_sop_cover`` ``saturate_c``
+     - Sum saturated to infinity
+     - 90,826
+     - 0
+     - 1,728
+   * - ``krl_fp_sop_cover`` ``flush_c``
+     - Tiny sum flushed to a zero of its sign
+     - 112,534
+     - 29,431
+     - 355,506
+   * - ``krl_fp_sop_cover`` ``carry_c``
+     - Rounding carries into the exponent
+     - 585
+     - 1,684
+     - 11,982
+   * - ``krl_fp_sop_cover`` ``cancel_zero_c``
+     - Nonzero products cancel to an exact zero
+     - 86,432
+     - 5,832
+     - 19,514
+   * - ``krl_fp_mul_cover`` ``saturate_c``
+     - Product saturated to infinity
+     - 9,224
+     - 0
+     - 65
+   * - ``krl_fp_mul_cover`` ``flush_c``
+     - Product of nonzero operands flushed to a zero of its sign
+     - 7,211
+     - 0
+     - 40
+   * - ``krl_fp_mul_cover`` ``carry_c``
+     - Rounding carries into the exponent
+     - 7,720
+     - 0
+     - 0
+
+We ran the same five tests again from a zero initial state
+(``+verilator+rand+reset+0``). No test flushed a product, and only ``cover``
+still saturated (2 products and 253 sums), so the remaining top-level hits of
+these three points came from the random initial state.
 
 Formal proofs
 =============
