@@ -111,8 +111,7 @@ buffer is offered for allocation in the cycle it comes back, so an even cycle
 can accept a hit with it at once. If no hit takes it, it becomes the
 pre-picked tag without a pass through the bitmap. Per tag we keep allocated,
 position done, record done, descriptor done and dispatched bits, plus the
-error flags. A tag is
-ready when the first four are set and the fifth is not. The dispatcher picks
+error flags. A tag is ready when the first four are set and the fifth is not. The dispatcher picks
 on odd cycles and issues on even ones. Ready warp heads go first and oldest
 first, by the cycle in which each became a ready head, and only when no head
 is ready does a second rotating pointer pick any ready tag. The
@@ -242,8 +241,8 @@ pick reads the result and lane rows, and the tag goes back to the intake from
 a flop in the next cycle, as the response enters the output queue. This keeps
 the pick's compare against the incoming result tag off the path into the tag
 allocator. A new owner of the tag writes the rows no earlier than its append.
-The three-deep output queue therefore holds up to three responses beyond the
-128 tags.
+Because a tag returns as its response enters the three-deep output queue, up
+to three responses wait there beyond the 128 tags.
 
 Geometry-LOD gate
 =================

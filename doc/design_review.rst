@@ -82,9 +82,9 @@ is not in the suite yet, the row says so.
      - high
      - Position phase during the read, RLAST-to-dispatch bypass, warp heads
        dispatched first, the attribute read sent in the accept cycle, a head
-       retired in the cycle its result is written, the tag freed by the retire
-       pick and handed straight to an empty allocator, and tags allocated
-       round-robin over the AXI IDs.
+       retired in the cycle its result is written, the tag returned from a flop
+       one cycle after the retire pick and offered to the allocator in that
+       cycle, and tags allocated round-robin over the AXI IDs.
      - Top-level tests ``throughput`` and ``throughput_burst``. The second
        misses the target and is in the known-issues list.
    * - 9
