@@ -465,8 +465,8 @@ Results
 The figures below come from ``make coverage`` over the data of ``make test``
 (every unit testbench and every top-level test of the default and minimal
 builds) in one run of ``.ci/run`` in a fresh clone. Lines and branches are
-counted per RTL file, after the exclusions. Over all files, 100% of 981
-lines and 99.3% of 954 branches were covered.
+counted per RTL file, after the exclusions. Over all files, 100% of 978
+lines and 99.3% of 952 branches were covered.
 
 .. list-table:: Line and branch coverage per RTL file (``make coverage``)
    :header-rows: 1
@@ -523,12 +523,12 @@ lines and 99.3% of 954 branches were covered.
      - 6
      - 100.0%
    * - ``rtl/krl_tag_alloc.sv``
-     - 17
-     - 100.0%
      - 18
      - 100.0%
+     - 20
+     - 100.0%
    * - ``rtl/krl_dispatch.sv``
-     - 37
+     - 35
      - 100.0%
      - 46
      - 97.8%
@@ -558,14 +558,14 @@ lines and 99.3% of 954 branches were covered.
      - 17
      - 100.0%
    * - ``rtl/krl_fp_sop.sv``
-     - 29
+     - 26
      - 100.0%
-     - 18
+     - 15
      - 100.0%
    * - ``rtl/krl_fp_mul.sv``
-     - 9
+     - 6
      - 100.0%
-     - 8
+     - 4
      - 100.0%
    * - ``rtl/krl_geom_pos.sv``
      - 59
@@ -618,9 +618,9 @@ lines and 99.3% of 954 branches were covered.
      - 58
      - 100.0%
    * - ``rtl/krl_warp_lists.sv``
-     - 47
+     - 51
      - 100.0%
-     - 50
+     - 53
      - 100.0%
    * - ``rtl/krl_rob.sv``
      - 16
