@@ -10,8 +10,6 @@ module krl_screen
     output krl_status_e status_o
 );
 
-  localparam int unsigned MantW = 23;
-  localparam int unsigned ExpW = 8;
   localparam int unsigned NumVec = 3;
   localparam int unsigned NumScalar = 3;
   localparam int unsigned NumFields = NumScalar + NumVec + NumVec * NumVec;
@@ -23,9 +21,9 @@ module krl_screen
   logic  [   NumVec-1:0] dir_zero;
 
   typedef struct packed {
-    logic             sign;
-    logic [ExpW-1:0]  exponent;
-    logic [MantW-1:0] mantissa;
+    logic                 sign;
+    logic [Fp32ExpW-1:0]  exponent;
+    logic [Fp32FracW-1:0] mantissa;
   } fp32_fields_t;
 
   fp32_fields_t [NumFields-1:0] fields;

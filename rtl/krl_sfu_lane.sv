@@ -22,11 +22,8 @@ module krl_sfu_lane
     output rsp_t rsp_o
 );
 
-  // FP32 fields
-  localparam int unsigned MantW = 23;
-  localparam int unsigned ExpW = 8;
-  localparam int signed ExpBias = 127;
-  localparam int unsigned UnbiasedW = ExpW + 1;
+  // Unbiased exponent
+  localparam int unsigned UnbiasedW = Fp32ExpW + 1;
 
   // Table and datapath formats, matching the generator
   localparam int unsigned FuncW = 2;
@@ -35,7 +32,7 @@ module krl_sfu_lane
   localparam int unsigned Coef0W = 30;
   localparam int unsigned Coef1W = 25;
   localparam int unsigned Coef2W = 18;
-  localparam int unsigned TW = MantW - PieceW;
+  localparam int unsigned TW = Fp32FracW - PieceW;
   localparam int unsigned SquareW = 17;
   localparam int unsigned SumFracW = 28;
   localparam int unsigned Coef2FracW = 26;
@@ -80,12 +77,12 @@ module krl_sfu_lane
   localparam logic [SfuMantW-1:0] MantOneOut = SfuMantW'(1) << LogFracW;
 
   // Stage 1: operand fields
-  logic                    s1_valid_q;
-  krl_sfu_op_e             s1_op_q;
-  logic                    s1_zero_q;
-  logic                    s1_inf_q;
-  logic        [ ExpW-1:0] s1_exp_q;
-  logic        [MantW-1:0] s1_mant_q;
+  logic                        s1_valid_q;
+  krl_sfu_op_e                 s1_op_q;
+  logic                        s1_zero_q;
+  logic                        s1_inf_q;
+  logic        [ Fp32ExpW-1:0] s1_exp_q;
+  logic        [Fp32FracW-1:0] s1_mant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,10 +96,10 @@ module krl_sfu_lane
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
       s1_op_q   <= served_op(req_i.op);
-      s1_zero_q <= req_i.operand[Fp32W-2-:ExpW] == '0;
-      s1_inf_q  <= &req_i.operand[Fp32W-2-:ExpW];
-      s1_exp_q  <= req_i.operand[Fp32W-2-:ExpW];
-      s1_mant_q <= req_i.operand[MantW-1:0];
+      s1_zero_q <= req_i.operand[Fp32W-2-:Fp32ExpW] == '0;
+      s1_inf_q  <= &req_i.operand[Fp32W-2-:Fp32ExpW];
+      s1_exp_q  <= req_i.operand[Fp32W-2-:Fp32ExpW];
+      s1_mant_q <= req_i.operand[Fp32FracW-1:0];
     end
   end
 
@@ -120,10 +117,10 @@ module krl_sfu_lane
   logic signed [   Coef1W-1:0] coef1;
   logic signed [   Coef2W-1:0] coef2;
 
-  assign unbiased = $signed({1'b0, s1_exp_q}) - UnbiasedW'(ExpBias);
+  assign unbiased = $signed({1'b0, s1_exp_q}) - UnbiasedW'(Fp32Bias);
   assign t_value  = s1_mant_q[TW-1:0];
   assign t_square = t_value * t_value;
-  assign index    = {func, s1_mant_q[MantW-1-:PieceW]};
+  assign index    = {func, s1_mant_q[Fp32FracW-1-:PieceW]};
 
   always_comb begin
     unique case (s1_op_q)
