@@ -6,8 +6,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix now in the design, and the test or run that covers it.
 Rows 15 to 17 come from a second reading of the plan, and rows 18 and 19
-from a reading of the RTL. Where the covering test
-is not in the suite yet, the row says so.
+from a reading of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -61,14 +60,17 @@ is not in the suite yet, the row says so.
        latency target by about 3 cycles.
      - high
      - Two phases. The position phase runs while the read is outstanding.
-     - Top-level test ``latency`` in the default and minimal builds.
+     - Top-level test ``latency`` in all eight builds, and ``latency_warps``
+       in the default and minimal builds.
    * - 6
      - Thin triangle p0 = (−3·2^-26, 0, 0), p1 = (1, 1, 0),
        p2 = (0.5, 0.5 + 2^-23, 0) with FP32 edges gives λ off by 0.35.
      - high
      - Exact edge differences as high and low pairs, and cross products from
        the exact partial products with one rounding.
-     - Directed case in ``errors`` and ``accuracy``. Geometry unit test.
+     - The directed case ``thin_triangle`` in ``errors`` and in the geometry
+       unit test. Random slivers up to an aspect ratio of 2^24 in
+       ``accuracy``.
    * - 7
      - Records alone fill the 256-bit port at one hit every two clocks, so
        descriptor fills on the same port cap the rate.
@@ -99,15 +101,15 @@ is not in the suite yet, the row says so.
      - A base write marks every entry stale. Invalidate also has an
        all-entries form.
      - Descriptor cache unit test. Top-level test ``registers`` changes the
-       base low word under traffic. A two-write base change under traffic is
-       not in the suite yet.
+       base low word under traffic, and ``desc_base_change`` changes the
+       48-bit base by two writes under traffic.
    * - 11
      - λ_minor built from the clamped λ gave 8 where 10 was right, and left
        the s5.8 range near λ_min.
      - medium
      - λ_minor from the unclamped sum, limited to 16:1, then clamped.
-     - Cone update unit test (both clamps, the n·d clamp, the 16:1 limit) and
-       top-level test ``aniso_random``.
+     - Cone update testbench of the ``sfu`` unit test (both clamps, the n·d
+       clamp, the 16:1 limit) and top-level test ``aniso_random``.
    * - 12
      - "λ never decreases as \|w\| grows" conflicts with the formula past the
        focus.
@@ -151,17 +153,18 @@ is not in the suite yet, the row says so.
      - Such an entry is marked stale with every other entry.
      - Descriptor cache unit test (base write in the allocation cycle).
    * - 18
-     - Five port readies (hit, lookup, both RREADYs, query and PREADY) were
-       formed from ``rst_ni`` through logic. A glitch on the reset net reached
-       the ports as a protocol glitch, and ``pready_o`` had no timed path once
-       the reset was a false path.
+     - Six readies (the hit, query and APB ports, both RREADYs and the
+       internal lookup ready) were formed from ``rst_ni`` through logic. A
+       glitch on the reset net reached the ports as a protocol glitch, and
+       ``pready_o`` had no timed path once the reset was a false path.
      - medium
      - Each ready comes from a flop that reset clears and the first clock
        after reset sets, so every ready is low in the first cycle after reset.
        The interface specification states the first cycles.
      - Top-level tests ``reset``, ``query_reset``, ``reset_fill`` and
        ``reset_apb``, and the reset rule checked at every release of reset in
-       every top-level test. Unit tests of the six units that own a ready.
+       every top-level test. Unit tests of the five units that own a ready
+       (intake, attribute fetch, descriptor cache, gate and register block).
    * - 19
      - The cone table row was 535 bits in every build, so a build without the
        curvature term or the anisotropic footprint stored constant-zero
