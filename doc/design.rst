@@ -2,10 +2,6 @@
 Krump-LOD design
 =================
 
-This page walks through the microarchitecture of Krump-LOD for a colleague who
-is about to work on it. The port-level contract is in the interface
-specification, and this page does not repeat its rules.
-
 The shape of the block
 ======================
 
@@ -24,7 +20,9 @@ takes 50 to 200 cycles, so we split the work in two phases around it:
   sums the logs into λ.
 
 The result goes into the hit's slot in the reorder buffer, which returns hits
-to the texture unit in per-warp order.
+to the texture unit in per-warp order. LOD queries take a separate path
+through the geometry-LOD gate, which answers each at a fixed latency. The
+port-level rules are in *Krump-LOD interface*, and we do not repeat them here.
 
 ::
 
@@ -44,7 +42,12 @@ to the texture unit in per-warp order.
                      │ cone update,      │──► hit resp to the texture unit
                      │ reorder buffer    │
                      └───────────────────┘
-            APB ──► registers ──► bias, clamps, n·d clamp, descriptor base, invalidate
+             query req ──►┌──────────────┐
+                          │ geometry-LOD │──► query answer
+                          │ gate         │
+                          └──────────────┘
+            APB ──► registers ──► bias, clamps, n·d clamp, descriptor base, invalidate,
+                                  group budgets, level counts and error table
 
 The two-clock phase
 ===================
@@ -67,23 +70,29 @@ Units
    * - Module
      - Job
    * - ``krl_intake``
-     - Screens the request, allocates a tag, sends the read, the lookup and
-       the position phase, appends the tag to its warp's list, keeps the
-       per-tag state and the cone table, and dispatches ready tags.
+     - Screens the request (``krl_screen``), allocates a tag
+       (``krl_tag_alloc``), sends the read, the lookup and the position phase,
+       appends the tag to its warp's list, keeps the per-tag state and the cone
+       table, and dispatches ready tags (``krl_dispatch``).
    * - ``krl_attr_fetch``
      - AXI read master for records, with per-ID in-order tracking and the
        record buffer.
    * - ``krl_desc_cache``
      - 64-entry fully associative descriptor cache with its own read master.
    * - ``krl_geom_pos``, ``krl_geom_attr``
-     - The two geometry phases, built from the FP32 operators.
+     - The two geometry phases, built from the FP32 operators. The attribute
+       phase holds the curvature term (``krl_curvature``, with
+       ``krl_oct_decode``) and the major axis (``krl_major_axis``).
    * - ``krl_sfu``
-     - log2 (and later reciprocal and reciprocal square root) lanes on a
-       fixed latency.
+     - log2, reciprocal and reciprocal square root lanes (``krl_sfu_lane``)
+       with a fixed latency.
+   * - ``krl_lod_gate``
+     - Geometry-LOD gate with its group error table.
    * - ``krl_cone_update``
      - Status priority, λ sum, clamp and rounding, outgoing cone.
    * - ``krl_rob``
-     - Warp lists, result RAM and retirement in per-warp order.
+     - Warp lists (``krl_warp_lists``), result RAM and retirement in per-warp
+       order.
    * - ``krl_regs``
      - APB4 registers.
    * - ``krl_ram_1r1w``
@@ -111,13 +120,13 @@ buffer is offered for allocation in the cycle it comes back, so an even cycle
 can accept a hit with it at once. If no hit takes it, it becomes the
 pre-picked tag without a pass through the bitmap. Per tag we keep allocated,
 position done, record done, descriptor done and dispatched bits, plus the
-error flags. A tag is ready when the first four are set and the fifth is not. The dispatcher picks
-on odd cycles and issues on even ones. Ready warp heads go first and oldest
-first, by the cycle in which each became a ready head, and only when no head
-is ready does a second rotating pointer pick any ready tag. The
-record-done event feeds the pick directly, because it is normally the last of
-the three, so a tag whose RLAST arrives while the dispatcher is idle leaves one
-or two cycles later.
+error flags. A tag is ready when the first four are set and the fifth is not.
+The dispatcher picks on odd cycles and issues on even ones. Ready warp heads
+go first and oldest first, by the cycle in which each became a ready head, and
+only when no head is ready does a second rotating pointer pick any ready tag.
+The record-done event feeds the pick directly, because it is normally the last
+of the three, so a tag whose RLAST arrives while the dispatcher is idle leaves
+one or two cycles later.
 
 The age order is kept by a queue of head tags, one entry per warp, since a
 warp has at most one head and a ready head stays ready until it is dispatched.
@@ -174,29 +183,28 @@ Geometry and the special-function unit
 ======================================
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
-a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums up to
-eight signed FP32 products with a single rounding: each product is formed
-exactly, aligned under the largest in a wide window and summed in carry-save
-form. The cross product components use all four partial products of the
-high and low edges, which is what keeps thin triangles accurate. A single
-product is rounded by ``krl_fp_mul``, which gives the same result as a
-one-term sum without the window, and a sum whose factors b are all powers of
-two (q1 and q2 below) is built with no multipliers. A hit enters
-each phase at most every two clocks, so each operator serves two operations
-of a hit, selected by the phase bit.
+a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums a
+parameter number of signed FP32 products (2 to 11 in this design) with a
+single rounding. Each product is formed exactly, aligned under the largest in
+a window of 48 to 96 bits and summed in carry-save form. The cross product
+components use all four partial products of the high and low edges, which is
+what keeps thin triangles accurate. A single product is rounded by
+``krl_fp_mul``, which gives the same result as a one-term sum without the
+window, and a sum whose factors b are all powers of two (q1 and q2 below) is
+built with no multipliers. A hit enters each phase at most every two clocks,
+so each operator serves two operations of a hit, selected by the phase bit.
 
 In the minimal build the position phase takes 26 cycles and the attribute
 phase 17. The curvature term makes them 32 and 25, and the anisotropic
-footprint alone makes the position phase 30. The SFU lanes
-answer exactly five cycles after a request. log2 splits the operand into its
-exponent and mantissa and evaluates a quadratic piece of log2(1 + x) from a
-table of coefficients, with 64 pieces per function (and two sets for rsqrt,
-by exponent parity). Every lane has one owner that sends it one function, so
-the configuration gives each lane that function alone, and the lane holds only
-its table and its output path. The table is generated by
-``scripts/gen_sfu_table.py``, which replays the lane's integer datapath over
-every mantissa and checks the error bound and that log2 never decreases across
-the joins of its pieces.
+footprint alone makes the position phase 30. The SFU lanes answer exactly five
+cycles after a request. log2 splits the operand into its exponent and mantissa
+and evaluates a quadratic piece of log2(1 + x) from a table of coefficients,
+with 64 pieces per function (and two sets for rsqrt, by exponent parity).
+Every lane has one owner that sends it one function, so the configuration
+gives each lane that function alone, and the lane holds only its table and its
+output path. The table is generated by ``scripts/gen_sfu_table.py``, which
+replays the lane's integer datapath over every mantissa and checks the error
+bound and that log2 never decreases across the joins of its pieces.
 
 Curvature and the major axis
 ============================
