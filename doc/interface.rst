@@ -255,11 +255,12 @@ Outgoing cone
 -------------
 
 For a hit whose request has ``secondary`` set and whose status is not an
-error, ``w_out`` = w_hit (FP32, signed, and +0.0 when w + γ·t is exactly zero) and ``gamma_out`` = γ + 2·κ·w_hit,
-where κ is the curvature estimate below. In a build without the curvature term
-κ = 0, so ``gamma_out`` = γ. For every other hit both fields are +0.0. Widths
-are signed throughout, so a reflected cone that focuses has ``w_out`` of one
-sign and, after its focus, w_hit of the other.
+error, ``w_out`` = w_hit (FP32, signed, and +0.0 when w + γ·t is exactly zero)
+and ``gamma_out`` = γ + 2·κ·w_hit, where κ is the curvature estimate below. In
+a build without the curvature term κ = 0, so ``gamma_out`` = γ. For every
+other hit both fields are +0.0. Widths are signed throughout, so a reflected
+cone that focuses has ``w_out`` of one sign and, after its focus, w_hit of the
+other.
 
 The curvature estimate uses the vertex normals of the record. Each normal is
 stored in octahedral form as two snorm16 values x and y (bits 15:0 and 31:16).
@@ -328,14 +329,16 @@ inputs. Inside the accuracy range (\|w_hit\| from 2^-20 to 2^10, \|n·d\| at lea
 ``lod`` must be within 1/64 of clamp(x) on at least 99.99% of random hits and
 within 1/16 on every hit. ``w_out`` is within one FP32 ulp of the float64
 w + γ·t, and a result in the denormal range is flushed to zero. ``gamma_out``
-is bit-exact.
+is exact wherever the curvature term does not apply, and is otherwise held to
+the bound given under Outgoing cone.
 
-λ never decreases as \|w_hit\| grows with the other inputs fixed. The customer's
-wording is "as \|w\| grows". The two agree for every cone that has not passed its
-focus (w and γ·t of the same sign), but past the focus the formula itself makes
-λ fall as \|w\| grows, because \|w_hit\| shrinks towards zero. For example with
-γ·t = −0.5, raising w from 0.25 to 0.5 moves w_hit from −0.25 to 0 and λ to
-``LOD_MIN``. We therefore state and test the invariant on \|w_hit\|.
+λ never decreases as \|w_hit\| grows with the other inputs fixed. The
+requirements word this invariant "as \|w\| grows". The two agree for every
+cone that has not passed its focus (w and γ·t of the same sign), but past the
+focus the formula itself makes λ fall as \|w\| grows, because \|w_hit\|
+shrinks towards zero. For example with γ·t = −0.5, raising w from 0.25 to 0.5
+moves w_hit from −0.25 to 0 and λ to ``LOD_MIN``. We therefore state and test
+the invariant on \|w_hit\|.
 
 Ordering and shared resources
 =============================
