@@ -394,14 +394,13 @@ Coverage
 
 We measure line and branch coverage of the RTL with Verilator
 (``--coverage-line``) and count the cover points with ``--coverage-user``. A
-line counts as covered when any coverage point on it ran, and the branches
-are the arms of ``if``, ``else``, ``case`` and ``?:``. Every file of
-``rtl/krl.f`` belongs to one unit of the table below, and the target is 90%
-of the lines and 90% of the branches of every unit, over the unit and
-top-level tests of the default and the minimal build. The two builds
-elaborate both sides of every feature switch, because the default build has
-every feature and the minimal build none. Code that no build elaborates has
-no coverage points, so it is not counted at all.
+line counts as covered when any coverage point on it ran, and the branches are
+the arms of ``if``, ``else``, ``case`` and ``?:``. The target is 90% of the
+lines and 90% of the branches of every file of ``rtl/krl.f`` that is not
+excluded, over the unit and top-level tests of the default and the minimal
+build. The two builds elaborate both sides of every feature switch, because
+the default build has every feature and the minimal build none. Code that no
+build elaborates has no coverage points, so it is not counted at all.
 
 The cover points are SVA ``cover property`` statements in bind modules under
 ``dv/cover/``, one module per unit and one per FP32 operator.
@@ -652,10 +651,11 @@ The seventh is the saturating arm of the head-wait counter in
 ``krl_dispatch``, which only runs if the wait bound that its assertion checks
 is exceeded.
 
-The counts below were taken on instrumented top-level builds of the default
-and minimal configurations before ``make coverage`` existed, and are the sum
-over both builds. The tests named are those with the most hits. ``make
-coverage`` checks on every run that each point is hit at least once.
+The counts below were taken once, on instrumented top-level builds of the
+default and minimal configurations of an earlier RTL, and are the sum over
+both builds. The tests named are those with the most hits. ``make coverage``
+does not print counts, but checks on every run that each point is hit at
+least once.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -999,12 +999,12 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on one harness per unit in ``formal/``, at the
 small sizes of ``krl_formal_pkg`` (8 tags, 2 warps, 2 AXI IDs, 4 descriptor
-entries). Yosys reads only single-expression
-assertions, so each harness keeps its own shadow state and constrains the
-unit's inputs to the rules that its neighbours follow. The same properties are
-written as concurrent assertions at the end of the RTL modules, where every
-simulation checks them at full size. Each proof also has a cover run that
-reaches its interesting states, so that the constraints are not vacuous.
+entries). Yosys reads only single-expression assertions, so each harness keeps
+its own shadow state and constrains the unit's inputs to the rules that its
+neighbours follow. The same properties are written as concurrent assertions at
+the end of the RTL modules, where every simulation checks them at full size.
+Each proof also has a cover run that reaches its interesting states, so that
+the constraints are not vacuous.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -1064,17 +1064,19 @@ lists and the queue RAM contents. The warp lists closed once their harness
 stated the invariant of every list link, but only Bitwuzla finishes that
 induction step in reasonable time (Yices had not finished after ten minutes).
 
-The equivalent mutant M26 is handled in ``formal/eqy/run.sh``, which applies
-the row to a copy under ``build/`` and runs eqy against the product, and it is
-proved equivalent.
+``make formal`` also runs ``formal/eqy/run.sh``, which applies mutant M26 to
+a copy under ``build/`` and proves it equivalent to the product with eqy.
 
-Deliberate test bugs
-====================
+Mutants
+=======
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the tree
-and runs the row's test, which must fail. The rows are one-line faults drawn
-by ``scripts/draw_mutants.py`` with ``shuf`` over the units' lines, each with
-an operator from a fixed list. They are deliberate test bugs and never touch
-the product. Rows are only added, and a row leaves the table only when its
-line is gone or it no longer builds. M03 left when the attribute read moved
-into the accept cycle, and M31 was drawn in its place with the same script.
+and runs the row's test, which must fail. The rows are one-line RTL faults
+drawn by ``scripts/draw_mutants.py`` with ``shuf`` over the units' lines, each
+with an operator from a fixed list, and they never touch the product. The
+table has 30 rows, 16 of them in control logic, and each names the unit test
+that must catch it. A mutant that survives is listed with its reason in
+``dv/mutants_waived.tsv``, and M26, proved equivalent, is the only one. Rows
+are only added, and a row leaves the table only when its line is gone or it
+no longer builds. M03 left when the attribute read moved into the accept
+cycle, and M31 was drawn in its place with the same script.
