@@ -441,14 +441,6 @@ module krl_geom_pos
       sfu_req_o[LaneRcp].op = KrlSfuRcp;
       sfu_req_o[LaneRcp].operand = half_d;
     end
-
-`ifndef SYNTHESIS
-    rcp_due_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[FCycle] |-> sfu_rsp_i[LaneRcp].valid);
-    rcp_odd_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[RcpCycle] |-> phase_i);
-`endif
   end else begin : g_no_curv
     assign curv_q1  = '0;
     assign curv_q2  = '0;
@@ -663,11 +655,6 @@ module krl_geom_pos
 
     assign axis_b1 = b_line_q[BOutSlot][1];
     assign axis_b2 = b_line_q[BOutSlot][0];
-
-`ifndef SYNTHESIS
-    scale_odd_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> phase_i);
-`endif
   end else begin : g_no_aniso
     assign axis_b1 = '0;
     assign axis_b2 = '0;
@@ -708,6 +695,19 @@ module krl_geom_pos
     valid_q[RspCycle] || valid_q[RspCycle+1] |-> sfu_rsp_i[0].valid && sfu_rsp_i[1].valid);
   out_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !phase_i);
+
+  if (Cfg.en_curvature) begin : g_curv_asserts
+    rcp_due_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[FCycle] |-> sfu_rsp_i[LaneRcp].valid);
+    rcp_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[RcpCycle] |-> phase_i);
+  end
+
+  if (Cfg.en_aniso) begin : g_aniso_asserts
+    scale_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> phase_i);
+  end
 `endif
 
 endmodule
