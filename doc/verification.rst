@@ -1049,20 +1049,39 @@ reaches its interesting states, so that the constraints are not vacuous.
    * - Reorder buffer
      - Responses leave in per-warp order, once per appended hit, with that
        hit's result, and a finished oldest hit leaves within 6 cycles while
-       the texture unit is ready.
-     - Bounded, depth 10
+       the texture unit is ready. The harness repeats the warp list
+       invariants and adds those of the read stage, the lane and result rows
+       of every tag in use, the output queue (each entry's place in its
+       warp's order, and the credits) and the done flag of every hit. The
+       wait bound closes through the number of cycles that the oldest hit of
+       a warp can still wait, which follows from where it is: its position
+       in the output queue, one cycle per queued response in the read stage
+       (at least one), and at the head of its list two cycles plus one per
+       warp ahead of it in the round-robin order, plus one behind a full
+       queue.
+     - Full proof (k-induction, depth 2, Bitwuzla)
    * - Attribute fetch
      - Every request is issued once on the ID of its tag, record ready comes
        once per read, in order per ID and with the error of either beat, and
-       no request is lost before AR.
-     - Bounded, depth 12
+       no request is lost before AR. The harness states that every waiting
+       request sits exactly once in the queue RAM, the staged register or AR,
+       that each ID FIFO holds the reads that the memory side still owes on
+       that ID plus the read whose last beat is in the beat register, and
+       how each ID's burst and error bits follow the beats.
+     - Full proof (k-induction, depth 2, Bitwuzla)
 
-Note that the bounded proofs cover only traces up to their depth. The
-reorder buffer and attribute fetch properties did not close by induction or
-PDR in the time we gave them, because their invariants involve the linked
-lists and the queue RAM contents. The warp lists closed once their harness
-stated the invariant of every list link, but only Bitwuzla finishes that
-induction step in reasonable time (Yices had not finished after ten minutes).
+Every proof is complete. The invariants that make the induction close read
+the units' registers and RAM rows by hierarchical name in the harness, since
+Yosys cannot read the implications of the RTL's assertion sections. Those that
+describe the design itself are also written as concurrent assertions at the
+end of the RTL modules, so that every simulation checks them at full size: the
+FIFO pointers against the count in ``krl_fifo``, the credit count, read stage
+and bypass of ``krl_rob``, and in ``krl_attr_fetch`` the queue pointers, every
+waiting request's place and each ID FIFO against the reads outstanding on its
+ID. Only Bitwuzla finishes the induction steps of the warp lists, reorder
+buffer and attribute fetch in reasonable time. Yices had not finished the warp
+lists after ten minutes, or the reorder buffer after six. The reorder buffer
+proof is the longest run of ``make formal``, at about 80 to 110 seconds.
 
 The equivalent mutant M26 is handled in ``formal/eqy/run.sh``, which applies
 the row to a copy under ``build/`` and runs eqy against the product, and it is

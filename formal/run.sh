@@ -20,9 +20,9 @@ desc_cache prove
 desc_cache cover
 warp_lists prove
 warp_lists cover
-rob bmc
+rob prove
 rob cover
-attr_fetch bmc
+attr_fetch prove
 attr_fetch cover"
 
 run_one() {

@@ -422,6 +422,52 @@ module krl_attr_fetch
   done_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o |-> issue_order_q[done_tag_o] == done_count_q[beat_id_q]);
+
+  // Requests waiting for AR
+  logic [NumTags-1:0] waiting;
+  int unsigned waiting_count;
+  logic [TagW-1:0] queue_tag_q[NumTags];
+
+  assign waiting = tag_busy_q & ~issued_q;
+  assign waiting_count = $countones(waiting);
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      queue_tag_q[queue_wr_ptr_q] <= req_tag_i;
+    end
+  end
+
+  queue_pointers_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_wr_ptr_q == queue_rd_ptr_q + TagW'(queue_count_q));
+  queued_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(queue_count_q) + 32'(staged_valid_q) + 32'(ar_valid_q) ==
+      waiting_count);
+  staged_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    staged_valid_q |-> waiting[staged_entry.tag]);
+  ar_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q |-> waiting[ar_q.tag]);
+
+  for (genvar slot = 0; slot < NumTags; slot++) begin : gen_queue_checks
+    logic [TagW-1:0] offset;
+
+    assign offset = TagW'(slot) - queue_rd_ptr_q;
+
+    queued_waiting_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(offset) < 32'(queue_count_q) |-> waiting[queue_tag_q[slot]]);
+  end
+
+  // Reads in flight per ID
+  for (genvar id = 0; id < NumIds; id++) begin : gen_id_checks
+    id_empty_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      id_empty[id] == (issue_count_q[id] == done_count_q[id]));
+    burst_open_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) second_beat_q[id] |-> !id_empty[id]);
+  end
 `endif
 
 endmodule

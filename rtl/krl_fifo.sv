@@ -67,6 +67,16 @@ module krl_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o);
   count_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+
+  // Pointers
+  int unsigned wr_expected;
+
+  assign wr_expected = 32'(rd_ptr_q) + 32'(count_q) >= Depth ?
+      32'(rd_ptr_q) + 32'(count_q) - Depth : 32'(rd_ptr_q) + 32'(count_q);
+
+  pointers_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(rd_ptr_q) < Depth && 32'(wr_ptr_q) == wr_expected);
 `endif
 
 endmodule

@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -9,13 +9,13 @@ module krl_attr_fetch_formal
     localparam int unsigned TagW = tag_w(Cfg),
     localparam int unsigned AttrIdW = attr_id_w(Cfg)
 ) (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               req_valid_i,
-    input logic [   TagW-1:0] req_tag_i,
-    input logic               arready_i,
-    input logic               rvalid_i,
-    input logic [AttrIdW-1:0] rid_i,
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                req_valid_i,
+    input logic [    TagW-1:0] req_tag_i,
+    input logic                arready_i,
+    input logic                rvalid_i,
+    input logic [ AttrIdW-1:0] rid_i,
     input logic [AxiRespW-1:0] rresp_i
 );
 
@@ -23,23 +23,23 @@ module krl_attr_fetch_formal
   localparam int unsigned SlotW = $clog2(TagsPerId);
   localparam int unsigned CountW = $clog2(TagsPerId + 1);
 
-  logic [AddrW-1:0] req_addr;
-  logic             done_valid;
-  logic [ TagW-1:0] done_tag;
-  logic             done_err;
-  krl_record_t      rd_data;
-  logic             arvalid;
-  logic [AttrIdW-1:0] arid;
-  logic [AddrW-1:0] araddr;
-  logic [AxiLenW-1:0] arlen;
-  logic [AxiSizeW-1:0] arsize;
-  logic [AxiBurstW-1:0] arburst;
-  logic arlock;
-  logic [AxiCacheW-1:0] arcache;
-  logic [AxiProtW-1:0] arprot;
-  logic [AxiQosW-1:0] arqos;
-  logic rready;
-  logic rlast;
+  logic        [    AddrW-1:0] req_addr;
+  logic                        done_valid;
+  logic        [     TagW-1:0] done_tag;
+  logic                        done_err;
+  krl_record_t                 rd_data;
+  logic                        arvalid;
+  logic        [  AttrIdW-1:0] arid;
+  logic        [    AddrW-1:0] araddr;
+  logic        [  AxiLenW-1:0] arlen;
+  logic        [ AxiSizeW-1:0] arsize;
+  logic        [AxiBurstW-1:0] arburst;
+  logic                        arlock;
+  logic        [AxiCacheW-1:0] arcache;
+  logic        [ AxiProtW-1:0] arprot;
+  logic        [  AxiQosW-1:0] arqos;
+  logic                        rready;
+  logic                        rlast;
 
   // The record address names its tag, so AR shows which request it carries
   assign req_addr = AddrW'({req_tag_i, RecordAlignW'(0)});
@@ -199,9 +199,152 @@ module krl_attr_fetch_formal
   assert property (@(posedge clk_i) !rst_ni || !done_valid || (busy_q[done_tag] && issued_q[done_tag]));
 
   // No request is lost before AR
+  int unsigned waiting_count;
+
+  assign waiting_count = $countones(busy_q & ~issued_q);
+
   queued_a :
-  assert property (@(posedge clk_i) !rst_ni || $countones(busy_q & ~issued_q) ==
+  assert property (@(posedge clk_i) !rst_ni || waiting_count ==
     32'(u_dut.queue_count_q) + 32'(u_dut.staged_valid_q) + 32'(u_dut.ar_valid_q));
+
+  // Invariants for the induction
+  // They tie the request queue, the per-ID FIFOs and the burst registers, read by hierarchical
+  // name, to the shadow, so that the proof closes by k-induction.
+  localparam int unsigned LineW = AddrW - RecordAlignW;
+  localparam int unsigned SeqW = TagW - AttrIdW;
+  localparam int unsigned QueueCountW = $clog2(NumTags + 1);
+
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    logic [LineW-1:0] line;
+  } entry_t;
+
+  entry_t queue_row[NumTags];
+  entry_t staged;
+  entry_t ar_entry;
+  logic [NumTags-1:0] in_queue;
+  logic [QueueCountW-1:0] held[NumTags];
+
+  assign staged   = u_dut.staged_entry;
+  assign ar_entry = u_dut.ar_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumTags; slot++) begin
+      queue_row[slot] = u_dut.u_queue_ram.u_ram.gen_flops.mem_q[slot];
+      in_queue[slot]  = 32'(TagW'(slot - 32'(u_dut.queue_rd_ptr_q))) < 32'(u_dut.queue_count_q);
+    end
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      held[t] = QueueCountW'(u_dut.staged_valid_q && staged.tag == TagW'(t)) +
+          QueueCountW'(u_dut.ar_valid_q && ar_entry.tag == TagW'(t));
+      for (int unsigned slot = 0; slot < NumTags; slot++) begin
+        held[t] += QueueCountW'(in_queue[slot] && queue_row[slot].tag == TagW'(t));
+      end
+    end
+  end
+
+  queue_pointers_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (32'(u_dut.queue_count_q) <= NumTags &&
+     u_dut.queue_wr_ptr_q == u_dut.queue_rd_ptr_q + TagW'(u_dut.queue_count_q)));
+  issued_busy_a :
+  assert property (@(posedge clk_i) !rst_ni || (issued_q & ~busy_q) == '0);
+  staged_line_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.staged_valid_q ||
+    staged.line == LineW'(staged.tag));
+  ar_line_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.ar_valid_q ||
+    ar_entry.line == LineW'(ar_entry.tag));
+
+  for (genvar slot = 0; slot < NumTags; slot++) begin : gen_slot_state
+    queue_line_a :
+    assert property (@(posedge clk_i) !rst_ni || !in_queue[slot] ||
+      queue_row[slot].line == LineW'(queue_row[slot].tag));
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_state
+    held_a :
+    assert property (@(posedge clk_i) !rst_ni || 32'(held[t]) == 32'(busy_q[t] && !issued_q[t]));
+  end
+
+  // Each ID's FIFO holds the reads of the memory side's queue, and for one cycle after the last
+  // beat also the read that finishes.
+  logic [NumIds-1:0] finishing;
+  logic [CountW-1:0] window[NumIds];
+  logic [TagW-1:0] model_tag[NumIds][TagsPerId];
+  logic [SeqW-1:0] fifo_seq[NumIds][TagsPerId];
+  logic [TagsPerId-1:0] listed[NumIds];
+  logic [CountW:0] reads[NumTags];
+
+  for (genvar id = 0; id < NumIds; id++) begin : gen_id_window
+    logic [SlotW-1:0] first;
+    logic [SlotW-1:0] fifo_first;
+
+    assign finishing[id] = u_dut.beat_valid_q && u_dut.beat_last_q &&
+        u_dut.beat_id_q == AttrIdW'(id);
+    assign window[id] = id_count_q[id] + CountW'(finishing[id]);
+    assign first = id_head_q[id] - SlotW'(finishing[id]);
+    assign fifo_first = u_dut.gen_id_fifo[id].u_fifo.rd_ptr_q;
+
+    always_comb begin
+      for (int unsigned j = 0; j < TagsPerId; j++) begin
+        model_tag[id][j] = id_tag_q[id][first+SlotW'(j)];
+        fifo_seq[id][j] = u_dut.gen_id_fifo[id].u_fifo.mem_q[fifo_first+SlotW'(j)];
+        listed[id][j] = 32'(j) < 32'(window[id]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      reads[t] = '0;
+    end
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      for (int unsigned j = 0; j < TagsPerId; j++) begin
+        if (listed[id][j]) begin
+          reads[model_tag[id][j]] += 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar id = 0; id < NumIds; id++) begin : gen_id_state
+    id_count_a :
+    assert property (@(posedge clk_i) !rst_ni ||
+      (32'(window[id]) <= TagsPerId && id_tail_q[id] == id_head_q[id] + SlotW'(id_count_q[id]) &&
+       u_dut.gen_id_fifo[id].u_fifo.count_q == window[id] &&
+       u_dut.gen_id_fifo[id].u_fifo.wr_ptr_q ==
+         u_dut.gen_id_fifo[id].u_fifo.rd_ptr_q + SlotW'(window[id])));
+    id_burst_a :
+    assert property (@(posedge clk_i) !rst_ni || !id_second_q[id] || id_count_q[id] != '0);
+
+    for (genvar j = 0; j < TagsPerId; j++) begin : gen_read
+      read_a :
+      assert property (@(posedge clk_i) !rst_ni || !listed[id][j] ||
+        (model_tag[id][j][AttrIdW-1:0] == AttrIdW'(id) &&
+         fifo_seq[id][j] == model_tag[id][j][TagW-1:AttrIdW]));
+    end
+
+    // Burst progress lags the memory side by the beat register
+    beat_progress_a :
+    assert property (@(posedge clk_i) !rst_ni ||
+      ((u_dut.beat_valid_q && u_dut.beat_id_q == AttrIdW'(id)) ?
+         (u_dut.second_beat_q[id] == u_dut.beat_last_q && id_second_q[id] == !u_dut.beat_last_q &&
+          u_dut.beat_err_q == id_err_q[id]) :
+         (u_dut.second_beat_q[id] == id_second_q[id] &&
+          (!id_second_q[id] || u_dut.first_err_q[id] == id_err_q[id]))));
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_reads
+    reads_a :
+    assert property (@(posedge clk_i) !rst_ni || 32'(reads[t]) == 32'(issued_q[t]));
+  end
+
+  expect_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (expect_valid_q == (u_dut.beat_valid_q && u_dut.beat_last_q) &&
+     (!expect_valid_q ||
+      (expect_tag_q == TagW'({u_dut.id_head[u_dut.beat_id_q], u_dut.beat_id_q}) &&
+       expect_err_q == (u_dut.beat_err_q || u_dut.first_err_q[u_dut.beat_id_q])))));
 
   // Reachability
   ids_full_c :

@@ -190,6 +190,274 @@ module krl_rob_formal
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= RetireWaitMax);
   end
 
+  // Invariants for the induction
+  // They tie the reorder buffer's registers, the warp lists inside it, the RAM rows and the
+  // output queue, read by hierarchical name, to the shadow, so that the proof closes by
+  // k-induction. The shadow adds the tags still listed and the picks of each warp.
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned ResultW = result_row_w(Cfg);
+
+  logic [NumTags-1:0] listed_q;
+  seq_t picked_q[NumWarps];
+  logic [WarpIdxW-1:0] pick_warp;
+
+  assign pick_warp = WarpIdxW'(u_dut.pick_warp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+      for (int unsigned w = 0; w < NumWarps; w++) begin
+        picked_q[w] <= '0;
+      end
+    end else begin
+      if (u_dut.pick_valid) begin
+        listed_q[u_dut.pick_tag] <= 1'b0;
+        picked_q[pick_warp] <= picked_q[pick_warp] + 1'b1;
+      end
+      if (append_valid_i) begin
+        listed_q[append_tag_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Warp lists, as in their own proof
+  refill_old_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !u_dut.u_lists.refill_valid_q || !listed_q[u_dut.u_lists.refill_old_q]);
+  rr_ptr_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_lists.rr_ptr_q) < NumWarps);
+
+  for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_state
+    logic pending;
+    logic busy;
+    logic [TagW-1:0] head_tag;
+    logic [TagW-1:0] tail_tag;
+    logic [TagW-1:0] second_tag;
+    seq_t window;
+    int unsigned members;
+
+    assign pending = u_dut.u_lists.refill_valid_q && u_dut.u_lists.refill_warp_q == WarpIdxW'(w);
+    assign busy = u_dut.u_lists.busy_q[w];
+    assign head_tag = u_dut.u_lists.head_q[w];
+    assign tail_tag = u_dut.u_lists.tail_q[w];
+    assign second_tag = u_dut.u_lists.second_q[w];
+    assign window = appended_q[w] - picked_q[w];
+
+    always_comb begin
+      members = 0;
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (listed_q[t] && tag_warp_q[t] == WarpIdxW'(w)) begin
+          members++;
+        end
+      end
+    end
+
+    members_a :
+    assert property (@(posedge clk_i) !rst_ni || members == 32'(window));
+    busy_a :
+    assert property (@(posedge clk_i) !rst_ni || busy == (window != '0));
+    head_a :
+    assert property (@(posedge clk_i) !rst_ni || !busy ||
+      (listed_q[head_tag] && tag_warp_q[head_tag] == WarpIdxW'(w) &&
+       tag_seq_q[head_tag] == picked_q[w] && u_dut.u_lists.head_done_q[w] == finished_q[head_tag]));
+    tail_a :
+    assert property (@(posedge clk_i) !rst_ni || !busy ||
+      (listed_q[tail_tag] && tag_warp_q[tail_tag] == WarpIdxW'(w) &&
+       tag_seq_q[tail_tag] == appended_q[w] - 1'b1));
+    idle_a :
+    assert property (@(posedge clk_i)
+      !rst_ni || busy || (!u_dut.u_lists.head_done_q[w] && !u_dut.u_lists.second_valid_q[w]));
+    second_a :
+    assert property (@(posedge clk_i) !rst_ni || pending || !busy ||
+      (u_dut.u_lists.second_valid_q[w] == u_dut.u_lists.linked_q[head_tag] &&
+       (!u_dut.u_lists.second_valid_q[w] ||
+        (second_tag == u_dut.u_lists.next_q[head_tag] &&
+         u_dut.u_lists.second_done_q[w] == finished_q[second_tag]))));
+    pending_a :
+    assert property (@(posedge clk_i) !rst_ni || !pending ||
+      (!u_dut.u_lists.second_valid_q[w] && busy == u_dut.u_lists.refill_head_valid_q &&
+       (!busy || head_tag == u_dut.u_lists.refill_head_q)));
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_state
+    logic [WarpIdxW-1:0] warp;
+    logic [TagW-1:0] next_tag;
+    seq_t offset;
+
+    assign warp = tag_warp_q[t];
+    assign next_tag = u_dut.u_lists.next_q[t];
+    assign offset = tag_seq_q[t] - picked_q[warp];
+
+    member_a :
+    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
+      (32'(warp) < NumWarps && offset < appended_q[warp] - picked_q[warp]));
+    link_a :
+    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
+      (u_dut.u_lists.linked_q[t] ?
+         (listed_q[next_tag] && tag_warp_q[next_tag] == warp &&
+          tag_seq_q[next_tag] == tag_seq_q[t] + 1'b1 &&
+          u_dut.u_lists.next_done_q[t] == finished_q[next_tag]) :
+         tag_seq_q[t] == appended_q[warp] - 1'b1));
+
+    for (genvar other = t + 1; other < NumTags; other++) begin : gen_pair
+      distinct_a :
+      assert property (@(posedge clk_i) !rst_ni || !listed_q[t] || !listed_q[other] ||
+        tag_warp_q[other] != warp || tag_seq_q[other] != tag_seq_q[t]);
+    end
+  end
+
+
+  // Tags between pick and return
+  logic [NumTags-1:0] read_vec;
+  logic [TagW-1:0] read_tag;
+  logic [WarpIdxW-1:0] read_warp;
+  krl_result_t read_result;
+
+  assign read_tag = u_dut.read_tag_q;
+  assign read_warp = WarpIdxW'(u_dut.read_warp_q);
+  assign read_result = result_row_unpack(
+      Cfg, ResultRowMaxW'(u_dut.bypass_q ? u_dut.res_hold_q : u_dut.result_rd)
+  );
+
+  always_comb begin
+    read_vec = '0;
+    read_vec[read_tag] = u_dut.read_valid_q;
+  end
+
+  owned_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (owned_q == (listed_q | read_vec) && (listed_q & read_vec) == '0));
+  bypass_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.bypass_q || u_dut.read_valid_q);
+  read_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.read_valid_q ||
+    (32'(u_dut.read_warp_q) < NumWarps && finished_q[read_tag] &&
+     tag_warp_q[read_tag] == read_warp && tag_seq_q[read_tag] == picked_q[read_warp] - 1'b1 &&
+     u_dut.lane_rd == LaneW'(tag_seq_q[read_tag]) &&
+     read_result.lod == LodW'({read_warp, tag_seq_q[read_tag]})));
+
+  logic [  LaneW-1:0] lane_row  [NumTags];
+  logic [ResultW-1:0] result_row[NumTags];
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      lane_row[t]   = u_dut.u_lane_ram.u_ram.gen_flops.mem_q[t];
+      result_row[t] = u_dut.u_result_ram.u_ram.gen_flops.mem_q[t];
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_rows
+    krl_result_t stored;
+
+    assign stored = result_row_unpack(Cfg, ResultRowMaxW'(result_row[t]));
+
+    lane_row_a :
+    assert property (@(posedge clk_i) !rst_ni || !owned_q[t] ||
+      lane_row[t] == LaneW'(tag_seq_q[t]));
+    result_row_a :
+    assert property (@(posedge clk_i) !rst_ni || !owned_q[t] || !finished_q[t] ||
+      stored.lod == LodW'({tag_warp_q[t], tag_seq_q[t]}));
+    done_flag_a :
+    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
+      seq_done_q[tag_warp_q[t]][tag_seq_q[t]] == finished_q[t]);
+  end
+
+  // Output queue, in queue order
+  krl_hit_rsp_t out_entry[OutDepth];
+  logic [OutDepth-1:0] out_listed;
+  seq_t out_prior[OutDepth];
+  seq_t in_pipe[NumWarps];
+
+  always_comb begin
+    for (int unsigned j = 0; j < OutDepth; j++) begin
+      int unsigned slot;
+      slot = 32'(u_dut.u_out_queue.rd_ptr_q) + j;
+      if (slot >= OutDepth) begin
+        slot = slot - OutDepth;
+      end
+      out_entry[j]  = u_dut.u_out_queue.mem_q[slot];
+      out_listed[j] = j < 32'(u_dut.u_out_queue.count_q);
+    end
+    for (int unsigned w = 0; w < NumWarps; w++) begin
+      in_pipe[w] = seq_t'(u_dut.read_valid_q && read_warp == WarpIdxW'(w));
+    end
+    for (int unsigned j = 0; j < OutDepth; j++) begin
+      out_prior[j] = '0;
+      for (int unsigned i = 0; i < j; i++) begin
+        if (out_listed[i] && out_entry[i].warp == out_entry[j].warp) begin
+          out_prior[j] += 1'b1;
+        end
+      end
+      if (out_listed[j]) begin
+        in_pipe[WarpIdxW'(out_entry[j].warp)] += 1'b1;
+      end
+    end
+  end
+
+  out_count_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (32'(u_dut.u_out_queue.rd_ptr_q) < OutDepth && 32'(u_dut.u_out_queue.count_q) <= OutDepth &&
+     32'(u_dut.used_q) == 32'(u_dut.u_out_queue.count_q) + 32'(u_dut.read_valid_q) &&
+     32'(u_dut.u_out_queue.wr_ptr_q) ==
+       (32'(u_dut.u_out_queue.rd_ptr_q) + 32'(u_dut.u_out_queue.count_q)) % OutDepth));
+
+  for (genvar j = 0; j < OutDepth; j++) begin : gen_out_state
+    logic [WarpIdxW-1:0] warp;
+
+    assign warp = WarpIdxW'(out_entry[j].warp);
+
+    out_entry_a :
+    assert property (@(posedge clk_i) !rst_ni || !out_listed[j] ||
+      (32'(out_entry[j].warp) < NumWarps &&
+       out_entry[j].lane == LaneW'(seq_t'(returned_q[warp] + out_prior[j])) &&
+       out_entry[j].lod == LodW'({warp, out_entry[j].lane[SeqW-1:0]})));
+  end
+
+  for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_pipe
+    seq_t returning;
+    seq_t pending;
+
+    assign returning = picked_q[w] - returned_q[w];
+    assign pending   = appended_q[w] - returned_q[w];
+
+    in_pipe_a :
+    assert property (@(posedge clk_i) !rst_ni || returning == in_pipe[w]);
+
+    // Cycles the oldest hit can still wait, from its place: the output queue position, the read
+    // stage, or the head of its list behind a full queue and the round-robin pointer
+    int unsigned distance;
+    int unsigned remaining;
+
+    assign distance = (32'(u_dut.u_lists.rr_ptr_q) <= w) ? w - 32'(u_dut.u_lists.rr_ptr_q) :
+        w + NumWarps - 32'(u_dut.u_lists.rr_ptr_q);
+
+    always_comb begin
+      remaining = distance + 2 + (32'(u_dut.used_q) == OutDepth ? 1 : 0);
+      if (u_dut.read_valid_q && read_warp == WarpIdxW'(w)) begin
+        remaining = u_dut.u_out_queue.count_q == '0 ? 1 : 32'(u_dut.u_out_queue.count_q);
+      end
+      for (int j = OutDepth - 1; j >= 0; j--) begin
+        if (out_listed[j] && out_entry[j].warp == WarpW'(w)) begin
+          remaining = j;
+        end
+      end
+    end
+
+    retire_progress_a :
+    assert property (@(posedge clk_i) !rst_ni || (gen_warp[w].oldest_done ?
+      32'(gen_warp[w].wait_q) + remaining <= RetireWaitMax : gen_warp[w].wait_q == '0));
+
+    for (genvar s = 0; s < NumSeq; s++) begin : gen_seq
+      seq_t offset;
+
+      assign offset = seq_t'(s) - returned_q[w];
+
+      seq_done_a :
+      assert property (@(posedge clk_i) !rst_ni ||
+        (offset < returning ? seq_done_q[w][s] : (offset < pending || !seq_done_q[w][s])));
+    end
+  end
+
   // Reachability
   all_tags_c :
   cover property (@(posedge clk_i) rst_ni && owned_q == '1 && pop);
