@@ -1048,17 +1048,21 @@ reaches its interesting states, so that the constraints are not vacuous.
      - Full proof (k-induction, depth 2, Bitwuzla)
    * - Reorder buffer
      - Responses leave in per-warp order, once per appended hit, with that
-       hit's result, and a finished oldest hit leaves within 6 cycles while
-       the texture unit is ready. The harness repeats the warp list
-       invariants and adds those of the read stage, the lane and result rows
-       of every tag in use, the output queue (each entry's place in its
+       hit's result, and a finished oldest hit leaves within one cycle per
+       warp plus one while the texture unit is ready, that is 3 cycles with
+       the 2 warps of the formal configuration. The cover run reaches this
+       bound for both warps, so it is exact. The harness repeats the warp
+       list invariants and adds those of the read stage, the lane and result
+       rows of every tag in use, the output queue (each entry's place in its
        warp's order, and the credits) and the done flag of every hit. The
        wait bound closes through the number of cycles that the oldest hit of
-       a warp can still wait, which follows from where it is: its position
-       in the output queue, one cycle per queued response in the read stage
-       (at least one), and at the head of its list two cycles plus one per
-       warp ahead of it in the round-robin order, plus one behind a full
-       queue.
+       a warp can still wait, which follows from where it is. In the output
+       queue that is its position, in the read stage the number of queued
+       responses (at least one), and at the head of its list two cycles plus
+       one per warp ahead of it in the round-robin order, plus one behind a
+       full queue. The round-robin pointer always sits just after the warp of
+       the youngest picked hit, which is another warp when the queue is
+       full, so behind a full queue one warp fewer can be ahead.
      - Full proof (k-induction, depth 2, Bitwuzla)
    * - Attribute fetch
      - Every request is issued once on the ID of its tag, record ready comes
@@ -1078,10 +1082,10 @@ end of the RTL modules, so that every simulation checks them at full size: the
 FIFO pointers against the count in ``krl_fifo``, the credit count, read stage
 and bypass of ``krl_rob``, and in ``krl_attr_fetch`` the queue pointers, every
 waiting request's place and each ID FIFO against the reads outstanding on its
-ID. Only Bitwuzla finishes the induction steps of the warp lists, reorder
-buffer and attribute fetch in reasonable time. Yices had not finished the warp
-lists after ten minutes, or the reorder buffer after six. The reorder buffer
-proof is the longest run of ``make formal``, at about 80 to 110 seconds.
+ID. The warp lists, reorder buffer and attribute fetch proofs use Bitwuzla,
+because Yices had not finished the first two after ten and six minutes and
+takes about four times as long on the third. The reorder buffer proof is the
+longest run of ``make formal``, at about 80 to 110 seconds.
 
 The equivalent mutant M26 is handled in ``formal/eqy/run.sh``, which applies
 the row to a copy under ``build/`` and runs eqy against the product, and it is

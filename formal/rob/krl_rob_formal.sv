@@ -24,7 +24,7 @@ module krl_rob_formal
   localparam int unsigned WarpIdxW = $clog2(NumWarps);
   localparam int unsigned NumSeq = 2 ** SeqW;
   // Cycles a finished oldest hit of a warp waits for its response while the texture unit is ready
-  localparam int unsigned RetireWaitMax = 2 * NumWarps + 2;
+  localparam int unsigned RetireWaitMax = NumWarps + 1;
   localparam int unsigned WaitW = 4;
 
   typedef logic [SeqW-1:0] seq_t;
@@ -188,6 +188,8 @@ module krl_rob_formal
 
     retire_wait_a :
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= RetireWaitMax);
+    retire_wait_c :
+    cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == RetireWaitMax);
   end
 
   // Invariants for the induction
@@ -412,6 +414,24 @@ module krl_rob_formal
        out_entry[j].lane == LaneW'(seq_t'(returned_q[warp] + out_prior[j])) &&
        out_entry[j].lod == LodW'({warp, out_entry[j].lane[SeqW-1:0]})));
   end
+
+  // The round-robin pointer sits after the warp of the youngest hit between pick and return
+  logic youngest_valid;
+  logic [WarpIdxW-1:0] youngest_warp;
+
+  always_comb begin
+    youngest_valid = u_dut.read_valid_q || u_dut.u_out_queue.count_q != '0;
+    youngest_warp  = read_warp;
+    for (int unsigned j = 0; j < OutDepth; j++) begin
+      if (!u_dut.read_valid_q && 32'(j) + 1 == 32'(u_dut.u_out_queue.count_q)) begin
+        youngest_warp = WarpIdxW'(out_entry[j].warp);
+      end
+    end
+  end
+
+  rr_youngest_a :
+  assert property (@(posedge clk_i) !rst_ni || !youngest_valid ||
+    32'(u_dut.u_lists.rr_ptr_q) == (32'(youngest_warp) + 1) % NumWarps);
 
   for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_pipe
     seq_t returning;
