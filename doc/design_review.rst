@@ -93,8 +93,11 @@ from a reading of the RTL.
      - Dispatch by tag number let a warp head wait behind younger tags that
        cannot retire before it.
      - medium
-     - Warp heads first, round-robin, then any ready tag.
-     - Intake assertions. ``warp_burst`` and ``random``.
+     - Ready warp heads first, oldest first through a queue of ready heads,
+       then any ready tag from a rotating pointer.
+     - Dispatcher assertions (head first, oldest head first, head wait bound)
+       and the dispatch proof. Intake unit test (dispatch against a model of
+       the head queue). ``warp_burst`` and ``random``.
    * - 10
      - A descriptor base write left old descriptors cached.
      - medium

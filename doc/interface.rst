@@ -292,6 +292,12 @@ cone focuses at R/2).
 float64 value, where K = (\|n̂1 − n̂0\|·\|q1\| + \|n̂2 − n̂0\|·\|q2\|) / D bounds the
 cancellation in N. Equal normals must give ``gamma_out`` = γ exactly.
 
+The sign of κ is not fixed close to the threshold of the side test. Where
+\|(n̂0 + n̂1 + n̂2)·d\| ≤ 3·2^-16·\|d\|, ``gamma_out`` may instead be within
+the same bound of γ − 2·κ·w_hit, the value with the other sign. The block
+takes the sign from a sum that is good to about 2^-20 of this scale, so its
+choice can differ from the float64 one only inside the band.
+
 Anisotropic footprint
 ---------------------
 
@@ -403,8 +409,8 @@ not listed read as zero.
    "0x020", "DESC_BASE_LO", "RW", "31:5", "0", "Descriptor table address bits 31:5"
    "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
    "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
-   "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every response (or answer) of kind k. Writing 1 clears it."
-   "0x040 + 4k", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and a clear wins over a count in the same cycle."
+   "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every count of kind k. Writing 1 in a strobed byte clears the bit, but a count of kind k in the cycle the write completes leaves bit k set."
+   "0x040 + 4k", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
 
 .. csv-table:: Kinds counted by STATUS and COUNT_k
    :header: "k", "Kind"
@@ -419,6 +425,15 @@ not listed read as zero.
    "6", "``KrlStWorldDegen``"
    "7", "``KrlStUvDegen``"
    "8", "LOD query answered with a status other than OK"
+
+A hit is counted in the cycle its result is written into the reorder buffer,
+not when its response is transferred. The count does not wait for
+``hit_rsp_ready_i`` or for older hits of the same warp, and it always comes
+before the response is valid at the hit response port. For example, with
+``hit_rsp_ready_i`` held low, a hit with a NaN input sets ``STATUS`` bit 0 and
+``COUNT_0`` reads 1 while its response is still held in the block. Once a
+response has been transferred, its kind is therefore already in ``STATUS`` and
+``COUNT_k``. A query is counted in the cycle its answer is valid.
 
 A write to ``DESC_BASE_LO`` or ``DESC_BASE_HI`` marks every cached descriptor
 stale, so software changes the 48-bit base with two writes and the cache
@@ -473,20 +488,36 @@ the float64 evaluation of the rule above on every query whose decision margin
 exceeds 2^-14 relative, where the margin of level L is
 \|e_L × \|b\| − width\| / width, taken over every L < n.
 
-.. csv-table:: Query special cases
+Denormals are flushed to a zero of the same sign wherever the gate reads
+them, in the query inputs and also in the budget and the level errors. A
+denormal b is therefore the b = 0 case below, and a denormal e_L counts as a
+zero. The registers keep the value as written, so ``GROUP_BUDGET`` reads back
+unflushed. A level count above 16 is taken as 16.
+
+The special cases below are taken in table order. The first query case that
+applies decides the answer, and the level rows are used only when none does.
+For example, a group with b = +infinity and e_1 = −1.0 answers level 0 at
+every width, because the budget case comes before the level rows.
+
+.. csv-table:: Query special cases, in priority order
    :header: "Case", "Answer"
    :widths: 50, 50
 
    "NaN in ``w``, ``gamma`` or ``t``", "level 0, status 2"
-   "Infinity in ``w``, ``gamma`` or ``t`` (and no NaN)", "level 0, status 3"
-   "Denormal input", "flushed to a zero of the same sign"
-   "width = 0", "level 0 (no level passes)"
-   "b = 0", "every level L < n with a finite e_L passes, so level n − 1, if width > 0"
-   "b infinite or NaN", "level 0 (no level passes)"
-   "e_L NaN or +infinity", "level L never passes"
-   "e_L negative", "level L passes whenever width > 0"
+   "Infinity in ``w``, ``gamma`` or ``t``", "level 0, status 3"
+   "width = 0, including a width below 2^-126, which is flushed", "level 0"
    "n = 0", "level 0"
-   "n > 16", "taken as 16"
+   "b infinite or NaN", "level 0, whatever the level errors"
+
+.. csv-table:: Level special cases, in priority order, for L < n
+   :header: "Case", "Level L"
+   :widths: 50, 50
+
+   "e_L NaN or +infinity", "does not pass"
+   "e_L = −infinity and b = 0", "does not pass (the product is NaN)"
+   "b = 0", "passes"
+   "e_L zero or negative", "passes"
+   "any other e_L", "passes when e_L × \|b\| < width"
 
 A query counts as kind 8 in ``STATUS`` and ``COUNT_8`` when its status is not
 OK.

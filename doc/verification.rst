@@ -48,8 +48,7 @@ Each field is held to a bound around the model's value:
   must be within 2^-16 (γ + 2 w_hit S) + 2^-126 of γ + 2κ w_hit, taking γ
   and w_hit as magnitudes and with S the curvature estimate whose numerator
   terms are replaced by the products of their vectors' lengths. Either sign
-  of κ passes where the sum of the normals is perpendicular to d within
-  2^-16 relative,
+  of κ passes where \|(n̂0 + n̂1 + n̂2)·d\| ≤ 3·2^-16·\|d\|,
 * the major axis must be the fixed (1, 0) where the model gives it (statuses
   other than OK, and d along the normal), and otherwise must have length 1
   within 2^-10 and, where the projection of d onto the triangle plane keeps at
