@@ -3,7 +3,7 @@
 // We model the traversal unit, the fetch unit, the descriptor cache, the
 // position phase and the reorder buffer around the intake, and check every
 // output against our own model of the intake rules: screening, allocation,
-// the ready rule and the dispatch pick with its two rotating pointers.
+// the ready rule and the dispatch pick from its queue of ready warp heads.
 module tb_krl_intake;
   import krl_pkg::*;
 
