@@ -42,8 +42,11 @@ module krl_cone_update
   localparam krl_lod_t LodHighest = {1'b0, {(LodW - 1) {1'b1}}};
   localparam sum_t LodLowestWide = sum_t'(LodLowest);
   localparam sum_t LodHighestWide = sum_t'(LodHighest);
-  localparam sum_t MinorLimit = sum_t'(4) <<< SumFracW;
-  localparam logic [AxisW-1:0] AxisOne = AxisW'(1) << 14;
+  // Anisotropy limit (16:1) and axis format (s1.14)
+  localparam int MinorDropLevels = 4;
+  localparam int unsigned AxisFracW = 14;
+  localparam sum_t MinorLimit = sum_t'(MinorDropLevels) <<< SumFracW;
+  localparam logic [AxisW-1:0] AxisOne = AxisW'(1) << AxisFracW;
 
   // Log terms at the sum scale
   function automatic sum_t widen_log(krl_log_t value, int unsigned shift);
@@ -367,7 +370,7 @@ module krl_cone_update
   ));
   minor_within_ratio_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o |-> int'(out_o.lod_minor) >= int'(out_o.lod) - 4 * (1 << LodFracW));
+    out_valid_o |-> int'(out_o.lod_minor) >= int'(out_o.lod) - MinorDropLevels * (1 << LodFracW));
   lod_in_clamps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_o.lod <= $past(
       regs_i.lod_max, Latency
