@@ -78,9 +78,9 @@ module krl_warp_lists
   logic                refill_second_done;
 
   // Effective second of each warp, after the refill
-  tag_t                sec                 [NumWarps];
-  logic [NumWarps-1:0] sec_valid;
-  logic [NumWarps-1:0] sec_done;
+  tag_t                second              [NumWarps];
+  logic [NumWarps-1:0] second_valid;
+  logic [NumWarps-1:0] second_done;
   tag_t                after_head          [NumWarps];
   logic [NumWarps-1:0] after_busy;
 
@@ -116,16 +116,16 @@ module krl_warp_lists
       res_hit_head[w] = res_valid_i && busy_q[w] && res_tag_i == head_q[w];
       res_hit_second[w] = res_valid_i && second_valid_q[w] && res_tag_i == second_q[w];
       if (pending) begin
-        sec[w]       = refill_second;
-        sec_valid[w] = refill_second_valid;
-        sec_done[w]  = refill_second_done;
+        second[w]       = refill_second;
+        second_valid[w] = refill_second_valid;
+        second_done[w]  = refill_second_done;
       end else begin
-        sec[w] = second_q[w];
-        sec_valid[w] = second_valid_q[w];
-        sec_done[w] = second_done_q[w] || res_hit_second[w];
+        second[w] = second_q[w];
+        second_valid[w] = second_valid_q[w];
+        second_done[w] = second_done_q[w] || res_hit_second[w];
       end
-      after_head[w] = sec_valid[w] ? sec[w] : append_tag_i;
-      after_busy[w] = sec_valid[w] || append_hit[w];
+      after_head[w] = second_valid[w] ? second[w] : append_tag_i;
+      after_busy[w] = second_valid[w] || append_hit[w];
       eligible[w]   = busy_q[w] && (head_done_q[w] || res_hit_head[w]) && pick_enable_i;
     end
   end
@@ -156,15 +156,15 @@ module krl_warp_lists
       head_d[w]         = head_q[w];
       busy_d[w]         = busy_q[w];
       head_done_d[w]    = head_done_q[w] || res_hit_head[w];
-      second_d[w]       = sec[w];
-      second_valid_d[w] = sec_valid[w];
-      second_done_d[w]  = sec_done[w];
+      second_d[w]       = second[w];
+      second_valid_d[w] = second_valid[w];
+      second_done_d[w]  = second_done[w];
 
       if (grant[w]) begin
         // The new second is refilled from the links next cycle.
         head_d[w]         = after_head[w];
         busy_d[w]         = after_busy[w];
-        head_done_d[w]    = sec_valid[w] && sec_done[w];
+        head_done_d[w]    = second_valid[w] && second_done[w];
         second_valid_d[w] = 1'b0;
         second_done_d[w]  = 1'b0;
       end else if (!busy_q[w]) begin
@@ -173,7 +173,7 @@ module krl_warp_lists
           busy_d[w]      = 1'b1;
           head_done_d[w] = 1'b0;
         end
-      end else if (!sec_valid[w] && append_hit[w]) begin
+      end else if (!second_valid[w] && append_hit[w]) begin
         second_d[w]       = append_tag_i;
         second_valid_d[w] = 1'b1;
         second_done_d[w]  = 1'b0;

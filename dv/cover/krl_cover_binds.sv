@@ -70,11 +70,11 @@ bind krl_rob krl_rob_cover #(
 bind krl_warp_lists krl_warp_lists_cover #(
     .Cfg(Cfg)
 ) u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .grant     (grant),
-    .append_hit(append_hit),
-    .sec_valid (sec_valid)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .grant       (grant),
+    .append_hit  (append_hit),
+    .second_valid(second_valid)
 );
 
 bind krl_cone_update krl_cone_update_cover u_cover (

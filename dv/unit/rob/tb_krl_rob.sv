@@ -343,7 +343,7 @@ module tb_krl_rob;
     check_outputs();
     freed = check_free();
     if (probe_on && want_append && want_warp == probe_warp &&
-        dut.u_lists.grant[probe_warp] && !dut.u_lists.sec_valid[probe_warp]) begin
+        dut.u_lists.grant[probe_warp] && !dut.u_lists.second_valid[probe_warp]) begin
       same_cycle_hits++;
     end
     drive_append();
