@@ -1,13 +1,11 @@
 // Attribute phase of the triangle geometry
 //
-// We screen the record's UV values, take the UV edges as exact high and low
-// pairs and form A_uv from the exact partial products with one rounding, as
-// the position phase does for c. The texture extent W * H is converted to FP32
-// beside it, and one SFU lane returns log2|A_uv| and log2(W * H). The major
-// axis runs beside them and finishes with them. The curvature term needs a
-// Newton step after its rsqrt, so it sets a longer latency in its build. Hits
-// arrive on odd cycles, at most one every two clocks, and leave after a fixed
-// latency.
+// We screen the record's UV values and form A_uv from exact UV edges with one
+// rounding, as the position phase does for c, while W * H is converted to FP32
+// beside it. One SFU lane returns log2|A_uv| and log2(W * H), and the curvature
+// term and the major axis share the other lanes. Hits arrive on odd cycles and
+// leave after a fixed latency, which the curvature build lengthens for its
+// Newton step.
 module krl_geom_attr
   import krl_pkg::*;
 #(
