@@ -7,7 +7,9 @@ own, with expected values from a model written in the testbench. The whole
 block runs under a top-level testbench whose expected values come from one
 transaction-level reference model in float64 (``real``) arithmetic, written
 from the interface specification without reading the RTL. Every run has the
-RTL's concurrent assertions on. The top-level tests and the unit testbenches
+RTL's assertions on. The clocked modules use concurrent assertions, and the
+two combinational pickers (``krl_lowest_set`` and ``krl_rr_pick``) use
+deferred immediate ones. The top-level tests and the unit testbenches
 of the descriptor cache, the gate, the register block, the reorder buffer and
 the SFU start from random flop values (``+verilator+rand+reset+2``). The unit
 testbenches of the intake, the attribute fetch, the geometry, the reference

@@ -33,4 +33,25 @@ module krl_lowest_set #(
   assign found_o = node_found[1];
   assign index_o = node_index[1];
 
+  // Assertions
+  // The tree has no clock, so its checks are deferred immediate assertions.
+`ifndef SYNTHESIS
+  found_a :
+  assert final (found_o == |vec_i);
+  index_set_a :
+  assert final (!found_o || (32'(index_o) < Width && vec_i[index_o]));
+
+  if (Highest) begin : g_highest_checks
+    logic [Width-1:0] above_index;
+    assign above_index = {Width{1'b1}} << index_o << 1;
+    none_above_a :
+    assert final (!found_o || (vec_i & above_index) == '0);
+  end else begin : g_lowest_checks
+    logic [Width-1:0] below_index;
+    assign below_index = ~({Width{1'b1}} << index_o);
+    none_below_a :
+    assert final (!found_o || (vec_i & below_index) == '0);
+  end
+`endif
+
 endmodule

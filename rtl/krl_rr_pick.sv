@@ -40,4 +40,28 @@ module krl_rr_pick #(
   assign found_o = all_found;
   assign index_o = upper_found ? upper_index : all_index;
 
+  // Assertions
+  // The pick has no clock, so its checks are deferred immediate assertions.
+`ifndef SYNTHESIS
+  logic [Width-1:0] from_ptr;
+  logic [Width-1:0] below_index;
+  logic             wrapped;
+
+  assign from_ptr = {Width{1'b1}} << ptr_i;
+  assign below_index = ~({Width{1'b1}} << index_o);
+  assign wrapped = (req_i & from_ptr) == '0;
+
+  found_a :
+  assert final (found_o == |req_i);
+  index_req_a :
+  assert final (!found_o || (32'(index_o) < Width && req_i[index_o]));
+
+  // No request is passed over between the pointer and the pick
+  from_ptr_a :
+  assert final (!found_o || wrapped ||
+    (index_o >= ptr_i && (req_i & from_ptr & below_index) == '0));
+  wrapped_a :
+  assert final (!found_o || !wrapped || (req_i & below_index) == '0);
+`endif
+
 endmodule
