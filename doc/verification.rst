@@ -114,11 +114,28 @@ tests check both.
      - 3,000 hits with texture-unit stalls in half the cycles and stalls of
        1,500 to 3,000 cycles. The run fails unless all 128 tags were in use at
        once, which stops the hit port.
+   * - ``quiet_burst``
+     - Ten rounds in which the hit port idles for 200 to 1,500 cycles, with
+       the texture unit stalled for the first half of that time, and then
+       sends 148 to 228 hits back to back while the texture unit stays
+       stalled until every tag is taken. The bursts interleave warps, send the
+       32 lanes of each warp back to back, or put every hit in one warp. In
+       alternate rounds the block drains before the burst, and there the first
+       128 accepts must come every two clocks.
    * - ``axi_stress``
      - 2,500 hits with read latencies of 1 to 300 cycles, gaps between R beats
        and ``ARREADY`` low in 40% of cycles each, fetch errors on 5% of
        records, failing fills on 3% of hits, 1,024 textures so that the cache
        misses and evicts, and texture-unit stalls. Counter check at the end.
+   * - ``error_backpressure``
+     - 2,400 random hits with SLVERR or DECERR on 30% of records and failing
+       fills on 20% of hits, and eight groups of ten hits merged on a failing
+       fill, every third of them with a failing record too. Read latencies
+       are 20 to 250 cycles, with ``ARREADY`` low and gaps between R beats in
+       20% of cycles. The texture unit stalls in 60% of cycles and sometimes
+       for 600 to 1,200 cycles, and the second half of the hits spreads over
+       1,024 textures. The run fails unless all 128 tags were in use and both
+       error statuses were held by a stall. Counter check at the end.
    * - ``accuracy``
      - 100,000 random-triangle hits over the specification's input range,
        including aspect ratios up to 2^24, grazing hits near n·d = 2^-10 and
@@ -145,6 +162,26 @@ tests check both.
        first, in steps of two, against a 60-cycle fill that fails for every
        third offset, then runs of six back-to-back misses to one texture with a
        screened hit among them, and 80 textures cycling through the 64 entries.
+   * - ``invalidate_merged``
+     - 48 rounds with descriptor reads of exactly 160 cycles and attribute
+       reads of 10 to 40, so that merged hits wait on the fill alone. Each
+       round sends 4 to 10 hits of a new texture, with a screened hit among
+       them, changes the texture's descriptor and then invalidates that
+       texture, or every entry, so that the write completes at one of twelve
+       offsets from the edge that takes the fill's beat (120, 40, 8, 3, 2 and
+       1 before, the same edge, and 1, 2, 3, 8 and 40 after). Hits accepted
+       before the write completes may see either descriptor. The next hits of
+       the texture are queued so that the first can be accepted in the cycle
+       right after the write, and they must see the new descriptor and read
+       it again. An invalidate of every entry also changes a second texture
+       with hits waiting on their own fill, and the frequently used textures,
+       whose later hits are held to the same rule. In half the rounds a
+       second invalidate follows while the new fill is out, with a third
+       group of hits. The first fill fails in about a third of the rounds and
+       the later fills in another third. The run fails unless invalidates
+       landed one edge before, at and one edge after a fill's return, and
+       unless a quarter of the rounds had a hit accepted in the cycle after
+       the invalidate.
    * - ``reset``
      - Four resets, each with a response stalled and reads outstanding on both
        ports, then a hit and an APB access presented in the first cycle after
@@ -167,6 +204,26 @@ tests check both.
        no wait state and return the reset value, every register must then read
        its reset value, and the hit presented in the first cycle must be
        accepted in cycle 2.
+   * - ``reset_points``
+     - 24 resets, three at each of eight points of the traffic: beat 0 of an
+       attribute burst taken and beat 1 not, a descriptor beat valid and not
+       taken, just after a descriptor beat is taken, every tag in use with the
+       response port stalled, a hit valid and ready before its accepting
+       edge, ``ARVALID`` waiting on ``ARREADY`` with reads outstanding on
+       both ports, just after a response is taken, and a hit held off with
+       tags free because the descriptor entries wait on 400-cycle fills of
+       more textures than there are entries. The traffic carries
+       fetch and fill errors and, with the gate, queries at one per clock.
+       Reset spans one to five rising edges, and the descriptors of the
+       frequently used textures are rewritten while it is asserted. In
+       alternate rounds the texture unit's ready and both ``ARREADY`` inputs
+       stay high through reset and its first cycle, so that a response or a
+       read left over from before reset would be taken there. A hit, a
+       query and an APB access (a read of ``ID`` or ``LOD_BIAS``, or a write
+       of ``LOD_BIAS``) are presented in the first cycle after reset. The hit
+       must be accepted in cycle 2 and, after a bias write, use the new bias.
+       The query must be accepted in cycle 1 and answered once, and the
+       access must complete with no wait state.
    * - ``desc_base_change``
      - The 48-bit descriptor base changed ten times by two writes, in either
        order, under traffic. Hits accepted after the second write must see the
@@ -280,6 +337,15 @@ tests check both.
        both a budget and a count write and were explained by one mix alone. It
        prints how many such answers each mix of old and new budget and count
        explained.
+   * - ``query_apb_stream``
+     - 30 rounds of 500 queries at one per clock, 90% to one group, while
+       runs of 12 APB writes, each starting in the cycle after the one before
+       completes, rewrite that group's budget, level count and table entries
+       (a pointer write and up to 16 data writes), another group's budget,
+       ``LOD_BIAS`` and ``ND_CLAMP``, beside 1,500 hits. Queries accepted
+       after a write completes are checked against the new values, and hits
+       accepted after a bias or clamp write must use it. At least 10 queries
+       must be checked in the cycle after a write.
    * - ``query_reset``
      - Four resets, each with queries in flight, a response stalled and
        attribute reads outstanding. No answer may appear for the dropped

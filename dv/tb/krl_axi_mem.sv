@@ -79,7 +79,7 @@ module krl_axi_mem
       // Reads outstanding at reset are dropped, as the interconnect is reset too.
       pending.delete();
       current = null;
-      arready_o <= 1'b0;
+      arready_o <= knobs != null && knobs.ready_in_reset;
       rvalid_o <= 1'b0;
       rlast_o <= 1'b0;
       rid_o <= '0;

@@ -39,6 +39,9 @@ class krl_knobs;
 
   int unsigned watchdog = 20000;
 
+  // Readies toward the block held high in reset and in the first cycle after it
+  bit ready_in_reset = 0;
+
   function automatic real percent(string name, real fallback);
     int value;
     if ($value$plusargs({name, "=%d"}, value)) return real'(value) / 100.0;

@@ -63,7 +63,7 @@ int unsigned stall_left = 0;
 
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
-    hit_rsp_ready <= 1'b0;
+    hit_rsp_ready <= knobs != null && knobs.ready_in_reset;
     stall_left = 0;
   end else begin
     if (stall_left != 0) begin

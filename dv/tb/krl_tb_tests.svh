@@ -1347,6 +1347,10 @@ task automatic run_test(string name);
     "cone_flat": test_cone_flat();
     "aniso_random": test_aniso_random();
     "cover": test_cover();
+    "reset_points": test_reset_points();
+    "invalidate_merged": test_invalidate_merged();
+    "error_backpressure": test_error_backpressure();
+    "quiet_burst": test_quiet_burst();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

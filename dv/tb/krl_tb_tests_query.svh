@@ -731,7 +731,7 @@ endtask
 
 function automatic bit is_query_test(string name);
   return name inside {"query_registers", "query_random", "query_monotonic", "query_special",
-                      "query_writes", "query_reset", "query_straddle"};
+                      "query_writes", "query_reset", "query_straddle", "query_apb_stream"};
 endfunction
 
 task automatic run_query_test(string name);
@@ -744,6 +744,7 @@ task automatic run_query_test(string name);
       "query_special": test_query_special();
       "query_writes": test_query_writes();
       "query_straddle": test_query_straddle();
+      "query_apb_stream": test_query_apb_stream();
       default: test_query_reset();
     endcase
   wait_queries();
