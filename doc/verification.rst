@@ -338,14 +338,15 @@ tests check both.
        prints how many such answers each mix of old and new budget and count
        explained.
    * - ``query_apb_stream``
-     - 30 rounds of 500 queries at one per clock, 90% to one group, while
-       runs of 12 APB writes, each starting in the cycle after the one before
-       completes, rewrite that group's budget, level count and table entries
-       (a pointer write and up to 16 data writes), another group's budget,
-       ``LOD_BIAS`` and ``ND_CLAMP``, beside 1,500 hits. Queries accepted
-       after a write completes are checked against the new values, and hits
-       accepted after a bias or clamp write must use it. At least 10 queries
-       must be checked in the cycle after a write.
+     - 30 rounds of 500 queries at one per clock, 90% to one group, beside
+       1,500 hits. In each round a run of APB writes, each starting in the
+       cycle after the one before completes, takes 12 random steps: a write
+       of that group's budget or level count, a pointer write followed by up
+       to 16 table entries of the group, a write of another group's budget,
+       of ``LOD_BIAS`` or of ``ND_CLAMP``. Queries accepted after a write
+       completes are checked against the new values, and hits accepted after
+       a bias or clamp write must use it. At least 10 queries must be checked
+       in the cycle after a write.
    * - ``query_reset``
      - Four resets, each with queries in flight, a response stalled and
        attribute reads outstanding. No answer may appear for the dropped
