@@ -1108,21 +1108,23 @@ the constraints are not vacuous.
        tag is picked within one cycle while picks are enabled. The head hint
        marks the head of every busy warp, except that in the cycle after a
        pick it still marks the retired tag of that warp instead of the new
-       head, so it never has more bits set than there are warps. The harness
-       states the lists' invariants (each listed tag's link, place in its warp
-       and done flag, and each warp's head, second and tail) so that the
-       induction closes. The cover run reaches both warps' bounds and a hint
-       with one bit per warp during a refill.
+       head, so it never has more bits set than there are warps. A checker
+       module, ``krl_warp_lists_invariants``, states the lists' invariants
+       (each listed tag's link, place in its warp and done flag, and each
+       warp's head, second and tail) so that the induction closes. The cover
+       run reaches both warps' bounds and a hint with one bit per warp during
+       a refill.
      - Full proof (k-induction, depth 2, Bitwuzla)
    * - Reorder buffer
      - Responses leave in per-warp order, once per appended hit, with that
        hit's result, and a finished oldest hit leaves within one cycle per
        warp plus one while the texture unit is ready, that is 3 cycles with
        the 2 warps of the formal configuration. The cover run reaches this
-       bound for both warps, so it is exact. The harness repeats the warp
-       list invariants and adds those of the read stage, the lane and result
-       rows of every tag in use, the output queue (each entry's place in its
-       warp's order, and the credits) and the done flag of every hit. The
+       bound for both warps, so it is exact. The harness instantiates the
+       same warp list checker on the lists inside the reorder buffer and adds
+       the invariants of the read stage, the lane and result rows of every
+       tag in use, the output queue (each entry's place in its warp's order,
+       and the credits) and the done flag of every hit. The
        wait bound closes through the number of cycles that the oldest hit of
        a warp can still wait, which follows from where it is. In the output
        queue that is its position, in the read stage the number of queued

@@ -223,91 +223,35 @@ module krl_rob_formal
   end
 
   // Warp lists, as in their own proof
-  refill_old_a :
-  assert property (@(posedge clk_i)
-    !rst_ni || !u_dut.u_lists.refill_valid_q || !listed_q[u_dut.u_lists.refill_old_q]);
-  rr_ptr_a :
-  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_lists.rr_ptr_q) < NumWarps);
-
-  for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_state
-    logic pending;
-    logic busy;
-    logic [TagW-1:0] head_tag;
-    logic [TagW-1:0] tail_tag;
-    logic [TagW-1:0] second_tag;
-    seq_t window;
-    int unsigned members;
-
-    assign pending = u_dut.u_lists.refill_valid_q && u_dut.u_lists.refill_warp_q == WarpIdxW'(w);
-    assign busy = u_dut.u_lists.busy_q[w];
-    assign head_tag = u_dut.u_lists.head_q[w];
-    assign tail_tag = u_dut.u_lists.tail_q[w];
-    assign second_tag = u_dut.u_lists.second_q[w];
-    assign window = appended_q[w] - picked_q[w];
-
-    always_comb begin
-      members = 0;
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        if (listed_q[t] && tag_warp_q[t] == WarpIdxW'(w)) begin
-          members++;
-        end
-      end
-    end
-
-    members_a :
-    assert property (@(posedge clk_i) !rst_ni || members == 32'(window));
-    busy_a :
-    assert property (@(posedge clk_i) !rst_ni || busy == (window != '0));
-    head_a :
-    assert property (@(posedge clk_i) !rst_ni || !busy ||
-      (listed_q[head_tag] && tag_warp_q[head_tag] == WarpIdxW'(w) &&
-       tag_seq_q[head_tag] == picked_q[w] && u_dut.u_lists.head_done_q[w] == finished_q[head_tag]));
-    tail_a :
-    assert property (@(posedge clk_i) !rst_ni || !busy ||
-      (listed_q[tail_tag] && tag_warp_q[tail_tag] == WarpIdxW'(w) &&
-       tag_seq_q[tail_tag] == appended_q[w] - 1'b1));
-    idle_a :
-    assert property (@(posedge clk_i)
-      !rst_ni || busy || (!u_dut.u_lists.head_done_q[w] && !u_dut.u_lists.second_valid_q[w]));
-    second_a :
-    assert property (@(posedge clk_i) !rst_ni || pending || !busy ||
-      (u_dut.u_lists.second_valid_q[w] == u_dut.u_lists.linked_q[head_tag] &&
-       (!u_dut.u_lists.second_valid_q[w] ||
-        (second_tag == u_dut.u_lists.next_q[head_tag] &&
-         u_dut.u_lists.second_done_q[w] == finished_q[second_tag]))));
-    pending_a :
-    assert property (@(posedge clk_i) !rst_ni || !pending ||
-      (!u_dut.u_lists.second_valid_q[w] && busy == u_dut.u_lists.refill_head_valid_q &&
-       (!busy || head_tag == u_dut.u_lists.refill_head_q)));
-  end
-
-  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_state
-    logic [WarpIdxW-1:0] warp;
-    logic [TagW-1:0] next_tag;
-    seq_t offset;
-
-    assign warp = tag_warp_q[t];
-    assign next_tag = u_dut.u_lists.next_q[t];
-    assign offset = tag_seq_q[t] - picked_q[warp];
-
-    member_a :
-    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
-      (32'(warp) < NumWarps && offset < appended_q[warp] - picked_q[warp]));
-    link_a :
-    assert property (@(posedge clk_i) !rst_ni || !listed_q[t] ||
-      (u_dut.u_lists.linked_q[t] ?
-         (listed_q[next_tag] && tag_warp_q[next_tag] == warp &&
-          tag_seq_q[next_tag] == tag_seq_q[t] + 1'b1 &&
-          u_dut.u_lists.next_done_q[t] == finished_q[next_tag]) :
-         tag_seq_q[t] == appended_q[warp] - 1'b1));
-
-    for (genvar other = t + 1; other < NumTags; other++) begin : gen_pair
-      distinct_a :
-      assert property (@(posedge clk_i) !rst_ni || !listed_q[t] || !listed_q[other] ||
-        tag_warp_q[other] != warp || tag_seq_q[other] != tag_seq_q[t]);
-    end
-  end
-
+  krl_warp_lists_invariants #(
+      .Cfg (Cfg),
+      .SeqW(SeqW)
+  ) u_lists_invariants (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .next_i             (u_dut.u_lists.next_q),
+      .linked_i           (u_dut.u_lists.linked_q),
+      .next_done_i        (u_dut.u_lists.next_done_q),
+      .head_i             (u_dut.u_lists.head_q),
+      .second_i           (u_dut.u_lists.second_q),
+      .tail_i             (u_dut.u_lists.tail_q),
+      .busy_i             (u_dut.u_lists.busy_q),
+      .head_done_i        (u_dut.u_lists.head_done_q),
+      .second_valid_i     (u_dut.u_lists.second_valid_q),
+      .second_done_i      (u_dut.u_lists.second_done_q),
+      .refill_valid_i     (u_dut.u_lists.refill_valid_q),
+      .refill_warp_i      (u_dut.u_lists.refill_warp_q),
+      .refill_old_i       (u_dut.u_lists.refill_old_q),
+      .refill_head_valid_i(u_dut.u_lists.refill_head_valid_q),
+      .refill_head_i      (u_dut.u_lists.refill_head_q),
+      .rr_ptr_i           (u_dut.u_lists.rr_ptr_q),
+      .listed_i           (listed_q),
+      .finished_i         (finished_q),
+      .tag_warp_i         (tag_warp_q),
+      .tag_seq_i          (tag_seq_q),
+      .appended_i         (appended_q),
+      .picked_i           (picked_q)
+  );
 
   // Tags between pick and return
   logic [NumTags-1:0] read_vec;

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_ram_1r1w_mask.sv krl_ram_1r1w.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_warp_lists.sv krl_rob.sv krl_rob_formal.sv --top krl_rob_formal
+read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_ram_1r1w_mask.sv krl_ram_1r1w.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_warp_lists.sv krl_rob.sv krl_warp_lists_invariants.sv krl_rob_formal.sv --top krl_rob_formal
 prep -top krl_rob_formal
 
 [files]
@@ -26,4 +26,5 @@ prep -top krl_rob_formal
 ../../rtl/krl_rr_pick.sv
 ../../rtl/krl_warp_lists.sv
 ../../rtl/krl_rob.sv
+../warp_lists/krl_warp_lists_invariants.sv
 krl_rob_formal.sv

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_warp_lists.sv krl_warp_lists_formal.sv --top krl_warp_lists_formal
+read_slang -D SYNTHESIS krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_warp_lists.sv krl_warp_lists_invariants.sv krl_warp_lists_formal.sv --top krl_warp_lists_formal
 prep -top krl_warp_lists_formal
 
 [files]
@@ -22,4 +22,5 @@ prep -top krl_warp_lists_formal
 ../../rtl/krl_lowest_set.sv
 ../../rtl/krl_rr_pick.sv
 ../../rtl/krl_warp_lists.sv
+krl_warp_lists_invariants.sv
 krl_warp_lists_formal.sv
