@@ -532,8 +532,8 @@ Results
 The figures below come from ``make coverage`` over the data of ``make test``
 (every unit testbench and every top-level test of the default and minimal
 builds) in one run of ``.ci/run`` in a fresh clone. Lines and branches are
-counted per RTL file, after the exclusions. Over all files, 100% of 978
-lines and 99.3% of 952 branches were covered.
+counted per RTL file, after the exclusions. Over all files, 100% of 991
+lines and 99.3% of 958 branches were covered.
 
 .. list-table:: Line and branch coverage per RTL file (``make coverage``)
    :header-rows: 1
@@ -570,17 +570,17 @@ lines and 99.3% of 952 branches were covered.
      - 8
      - 100.0%
    * - ``rtl/krl_fifo.sv``
-     - 10
+     - 11
      - 100.0%
-     - 15
+     - 17
      - 100.0%
    * - ``rtl/krl_lowest_set.sv``
-     - 4
+     - 8
      - 100.0%
      - 2
      - 100.0%
    * - ``rtl/krl_rr_pick.sv``
-     - 3
+     - 7
      - 100.0%
      - 2
      - 100.0%
@@ -605,9 +605,9 @@ lines and 99.3% of 952 branches were covered.
      - 16
      - 100.0%
    * - ``rtl/krl_attr_fetch.sv``
-     - 35
+     - 37
      - 100.0%
-     - 41
+     - 43
      - 100.0%
    * - ``rtl/krl_desc_cache.sv``
      - 58
@@ -690,9 +690,9 @@ lines and 99.3% of 952 branches were covered.
      - 53
      - 100.0%
    * - ``rtl/krl_rob.sv``
-     - 16
-     - 100.0%
      - 18
+     - 100.0%
+     - 20
      - 100.0%
    * - ``rtl/krl_regs.sv``
      - 81
