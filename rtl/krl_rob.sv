@@ -238,19 +238,9 @@ module krl_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> pick_enable);
 
   // Credits held by the queue and the read stage
-  logic [CreditW-1:0] queued_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      queued_q <= queued_q + CreditW'(read_valid_q) - CreditW'(pop);
-    end
-  end
-
   credit_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    used_q == queued_q + CreditW'(read_valid_q));
+    used_q == CreditW'(u_out_queue.count_q) + CreditW'(read_valid_q));
   read_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> owned_q[read_tag_q]);
   bypass_read_a :
