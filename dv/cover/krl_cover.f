@@ -9,5 +9,6 @@ dv/cover/krl_lod_gate_cover.sv
 dv/cover/krl_top_cover.sv
 dv/cover/krl_fp_sop_cover.sv
 dv/cover/krl_fp_mul_cover.sv
+dv/cover/krl_geom_pos_fp_cover.sv
 dv/cover/krl_cover_binds.sv
 dv/cover/krl_fp_cover_binds.sv

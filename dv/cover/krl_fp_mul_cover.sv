@@ -3,6 +3,8 @@ module krl_fp_mul_cover
   import krl_pkg::*;
 (
     input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        operand_valid,
     input logic                        sign,
     input logic                        zero_operand,
     input krl_fp_exp_t                 exponent,
@@ -11,6 +13,23 @@ module krl_fp_mul_cover
     input logic                        sticky,
     input fp32_t                       result
 );
+
+  // Operands reach the pack step two cycles after they are presented
+  localparam int unsigned OperandToPack = 2;
+
+  logic [OperandToPack-1:0] valid_q;
+  logic pack_valid;
+
+  // The operator has no valid, so the owner's valid is delayed to the pack step.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[OperandToPack-2:0], operand_valid};
+    end
+  end
+
+  assign pack_valid = valid_q[OperandToPack-1];
 
   logic round_up, carry;
   krl_fp_exp_t exp_rounded;
@@ -23,14 +42,16 @@ module krl_fp_mul_cover
   assign signed_zero = {sign, {(Fp32W - 1) {1'b0}}};
   assign carried     = {sign, exp_rounded[Fp32ExpW-1:0], {Fp32FracW{1'b0}}};
 
-  // The operator has no valid or reset, so an idle cycle counts as well. A zero operand
-  // flushes too, so the flush point asks for two nonzero operands.
+  // A zero operand flushes too, so the flush point asks for two nonzero operands.
   saturate_c :
-  cover property (@(posedge clk_i) exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
   flush_c :
-  cover property (@(posedge clk_i) !zero_operand && exp_rounded <= 0 && result == signed_zero);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && !zero_operand && exp_rounded <= 0 && result == signed_zero);
   carry_c :
-  cover property (@(posedge clk_i)
-    carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax) && result == carried);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax)
+      && result == carried);
 
 endmodule

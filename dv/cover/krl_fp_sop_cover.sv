@@ -3,6 +3,8 @@ module krl_fp_sop_cover
   import krl_pkg::*;
 (
     input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        operand_valid,
     input logic                        sign,
     input krl_fp_exp_t                 exponent,
     input logic        [Fp32MantW-1:0] mant,
@@ -13,8 +15,24 @@ module krl_fp_sop_cover
     input fp32_t                       result
 );
 
-  // Products of stage 2 reach the pack step three cycles later
+  // Operands reach the pack step five cycles after they are presented, and the products of
+  // stage 2 three cycles after that stage
+  localparam int unsigned OperandToPack = 5;
   localparam int unsigned ProductToPack = 3;
+
+  logic [OperandToPack-1:0] valid_q;
+  logic pack_valid;
+
+  // The operator has no valid, so the owner's valid is delayed to the pack step.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[OperandToPack-2:0], operand_valid};
+    end
+  end
+
+  assign pack_valid = valid_q[OperandToPack-1];
 
   logic round_up, carry;
   krl_fp_exp_t exp_rounded;
@@ -27,17 +45,19 @@ module krl_fp_sop_cover
   assign signed_zero = {sign, {(Fp32W - 1) {1'b0}}};
   assign carried     = {sign, exp_rounded[Fp32ExpW-1:0], {Fp32FracW{1'b0}}};
 
-  // The operator has no valid or reset, so an idle cycle counts as well.
   saturate_c :
-  cover property (@(posedge clk_i)
-    !zero && exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && !zero && exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
   flush_c :
-  cover property (@(posedge clk_i) !zero && exp_rounded <= 0 && result == signed_zero);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && !zero && exp_rounded <= 0 && result == signed_zero);
   carry_c :
-  cover property (@(posedge clk_i)
-    !zero && carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax)
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_valid && !zero && carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax)
       && result == carried);
   cancel_zero_c :
-  cover property (@(posedge clk_i) zero && $past(any_product, ProductToPack) && result == '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pack_valid && zero && $past(
+      any_product, ProductToPack
+  ) && result == '0);
 
 endmodule

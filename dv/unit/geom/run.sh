@@ -7,14 +7,15 @@ benches=${BENCHES:-"base a0_c0 a1_c0 a0_c1 a1_c1"}
 mkdir -p "$out"
 
 rtl="rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_two_diff.sv rtl/krl_fp_sop.sv rtl/krl_fp_mul.sv
-  dv/cover/krl_fp_sop_cover.sv dv/cover/krl_fp_mul_cover.sv dv/cover/krl_fp_cover_binds.sv"
+  dv/cover/krl_fp_sop_cover.sv dv/cover/krl_fp_mul_cover.sv dv/cover/krl_geom_pos_fp_cover.sv
+  dv/cover/krl_fp_cover_binds.sv"
 features="rtl/krl_sfu_table.sv rtl/krl_sfu_lane.sv rtl/krl_oct_decode.sv rtl/krl_curvature.sv
   rtl/krl_major_axis.sv rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv rtl/krl_cone_update.sv"
 flags="--binary --timing --assert -O2 -Wno-fatal -j ${BUILD_JOBS:-2} ${COVERAGE_FLAGS:-}"
 
 build_base() {
   verilator $flags -CFLAGS -O1 -Mdir "$out/obj" --top-module tb_krl_geom \
-    $rtl rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv \
+    $rtl $features dv/cover/krl_geom_bench_binds.sv \
     dv/unit/geom/krl_geom_ref_pkg.sv dv/unit/geom/tb_krl_sfu_model.sv \
     dv/unit/geom/tb_krl_geom.sv >"$out/build.log" 2>&1
 }

@@ -1,0 +1,232 @@
+// Rounding cover of the FP32 operators of the position phase
+//
+// We instantiate one operator cover per operator and qualify it with the phase's valid at the
+// cycle that presents the operands. The operators of the feature builds sit in generate blocks
+// that other builds leave out, so this module reads every operator through an upward
+// reference to krl_geom_pos and builds the feature covers under the same switches.
+module krl_geom_pos_fp_cover
+  import krl_pkg::*;
+#(
+    parameter krl_cfg_t Cfg = KrlCfgDefault,
+    parameter int unsigned Latency = 26,
+    parameter int unsigned CrossCycle = 7,
+    parameter int unsigned WhitCycle = 2,
+    parameter int unsigned DotCycle = 14,
+    parameter int unsigned QCycle = 7,
+    parameter int unsigned FCycle = 18,
+    parameter int unsigned FqCycle = 24,
+    parameter int unsigned SideCycle = 7,
+    parameter int unsigned ResidueCycle = 13,
+    parameter int unsigned WeightCycle = 20
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [Latency:1] valid_q
+);
+
+  localparam int unsigned NumAxes = 3;
+
+  // cx on odd cycles and cy on even cycles
+  krl_fp_sop_cover u_cross_xy_cover (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .operand_valid(valid_q[CrossCycle] || valid_q[CrossCycle+1]),
+      .sign         (krl_geom_pos.u_cross_xy.s5_sign_q),
+      .exponent     (krl_geom_pos.u_cross_xy.s5_exp_q),
+      .mant         (krl_geom_pos.u_cross_xy.mant),
+      .guard        (krl_geom_pos.u_cross_xy.guard),
+      .sticky       (krl_geom_pos.u_cross_xy.sticky),
+      .zero         (krl_geom_pos.u_cross_xy.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_cross_xy.s2_nonzero_q),
+      .result       (krl_geom_pos.u_cross_xy.result)
+  );
+
+  // cz on odd cycles and w_hit on even cycles, each at its own cycle of the hit
+  krl_fp_sop_cover u_cross_zw_cover (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .operand_valid(valid_q[CrossCycle] || valid_q[WhitCycle]),
+      .sign         (krl_geom_pos.u_cross_zw.s5_sign_q),
+      .exponent     (krl_geom_pos.u_cross_zw.s5_exp_q),
+      .mant         (krl_geom_pos.u_cross_zw.mant),
+      .guard        (krl_geom_pos.u_cross_zw.guard),
+      .sticky       (krl_geom_pos.u_cross_zw.sticky),
+      .zero         (krl_geom_pos.u_cross_zw.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_cross_zw.s2_nonzero_q),
+      .result       (krl_geom_pos.u_cross_zw.result)
+  );
+
+  // c.d on even cycles and c.c on odd cycles
+  krl_fp_sop_cover u_dot_cd_cover (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .operand_valid(valid_q[DotCycle] || valid_q[DotCycle+1]),
+      .sign         (krl_geom_pos.u_dot_cd.s5_sign_q),
+      .exponent     (krl_geom_pos.u_dot_cd.s5_exp_q),
+      .mant         (krl_geom_pos.u_dot_cd.mant),
+      .guard        (krl_geom_pos.u_dot_cd.guard),
+      .sticky       (krl_geom_pos.u_dot_cd.sticky),
+      .zero         (krl_geom_pos.u_dot_cd.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_dot_cd.s2_nonzero_q),
+      .result       (krl_geom_pos.u_dot_cd.result)
+  );
+
+  // d.d on even cycles only, because the odd cycle sums zeros
+  krl_fp_sop_cover u_dot_dd_cover (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .operand_valid(valid_q[DotCycle]),
+      .sign         (krl_geom_pos.u_dot_dd.s5_sign_q),
+      .exponent     (krl_geom_pos.u_dot_dd.s5_exp_q),
+      .mant         (krl_geom_pos.u_dot_dd.mant),
+      .guard        (krl_geom_pos.u_dot_dd.guard),
+      .sticky       (krl_geom_pos.u_dot_dd.sticky),
+      .zero         (krl_geom_pos.u_dot_dd.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_dot_dd.s2_nonzero_q),
+      .result       (krl_geom_pos.u_dot_dd.result)
+  );
+
+  // Curvature terms
+  if (Cfg.en_curvature) begin : g_curv
+    // q1 on odd cycles and q2 on even cycles
+    for (genvar k = 0; k < NumAxes; k++) begin : g_q
+      krl_fp_sop_cover u_q_cover (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .operand_valid(valid_q[QCycle] || valid_q[QCycle+1]),
+          .sign         (krl_geom_pos.g_curv.g_q[k].u_q.s5_sign_q),
+          .exponent     (krl_geom_pos.g_curv.g_q[k].u_q.s5_exp_q),
+          .mant         (krl_geom_pos.g_curv.g_q[k].u_q.mant),
+          .guard        (krl_geom_pos.g_curv.g_q[k].u_q.guard),
+          .sticky       (krl_geom_pos.g_curv.g_q[k].u_q.sticky),
+          .zero         (krl_geom_pos.g_curv.g_q[k].u_q.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_curv.g_q[k].u_q.s2_nonzero_q),
+          .result       (krl_geom_pos.g_curv.g_q[k].u_q.result)
+      );
+    end
+
+    // The reciprocal lane takes D / 2 of the odd cycle only. The even cycle repeats it.
+    krl_fp_sop_cover u_half_d_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[QCycle]),
+        .sign         (krl_geom_pos.g_curv.u_half_d.s5_sign_q),
+        .exponent     (krl_geom_pos.g_curv.u_half_d.s5_exp_q),
+        .mant         (krl_geom_pos.g_curv.u_half_d.mant),
+        .guard        (krl_geom_pos.g_curv.u_half_d.guard),
+        .sticky       (krl_geom_pos.g_curv.u_half_d.sticky),
+        .zero         (krl_geom_pos.g_curv.u_half_d.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_curv.u_half_d.s2_nonzero_q),
+        .result       (krl_geom_pos.g_curv.u_half_d.result)
+    );
+
+    krl_fp_mul_cover u_f_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[FCycle]),
+        .sign         (krl_geom_pos.g_curv.u_f.s2_sign_q),
+        .zero_operand (krl_geom_pos.g_curv.u_f.s2_exp_sum_q == '0),
+        .exponent     (krl_geom_pos.g_curv.u_f.exponent),
+        .mant         (krl_geom_pos.g_curv.u_f.mant),
+        .guard        (krl_geom_pos.g_curv.u_f.guard),
+        .sticky       (krl_geom_pos.g_curv.u_f.sticky),
+        .result       (krl_geom_pos.g_curv.u_f.result)
+    );
+
+    // F * q1 on even cycles and F * q2 on odd cycles
+    for (genvar k = 0; k < NumAxes; k++) begin : g_fq
+      krl_fp_mul_cover u_fq_cover (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .operand_valid(valid_q[FqCycle] || valid_q[FqCycle+1]),
+          .sign         (krl_geom_pos.g_curv.g_fq[k].u_fq.s2_sign_q),
+          .zero_operand (krl_geom_pos.g_curv.g_fq[k].u_fq.s2_exp_sum_q == '0),
+          .exponent     (krl_geom_pos.g_curv.g_fq[k].u_fq.exponent),
+          .mant         (krl_geom_pos.g_curv.g_fq[k].u_fq.mant),
+          .guard        (krl_geom_pos.g_curv.g_fq[k].u_fq.guard),
+          .sticky       (krl_geom_pos.g_curv.g_fq[k].u_fq.sticky),
+          .result       (krl_geom_pos.g_curv.g_fq[k].u_fq.result)
+      );
+    end
+  end
+
+  // Major-axis weights
+  if (Cfg.en_aniso) begin : g_aniso
+    // High parts of u on odd cycles and v on even cycles, then their low parts
+    for (genvar k = 0; k < NumAxes; k++) begin : g_side
+      krl_fp_sop_cover u_side_hi_cover (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .operand_valid(valid_q[SideCycle] || valid_q[SideCycle+1]),
+          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_sign_q),
+          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_exp_q),
+          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.mant),
+          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_hi.guard),
+          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.sticky),
+          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_hi.s2_nonzero_q),
+          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.result)
+      );
+
+      krl_fp_sop_cover u_side_lo_cover (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
+          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_sign_q),
+          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_exp_q),
+          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.mant),
+          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_lo.guard),
+          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.sticky),
+          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_lo.s2_nonzero_q),
+          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.result)
+      );
+    end
+
+    // Low parts of cx on odd cycles and cy on even cycles
+    krl_fp_sop_cover u_cross_low_xy_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
+        .sign         (krl_geom_pos.g_aniso.u_cross_low_xy.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_cross_low_xy.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_cross_low_xy.mant),
+        .guard        (krl_geom_pos.g_aniso.u_cross_low_xy.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_cross_low_xy.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_cross_low_xy.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_xy.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_cross_low_xy.result)
+    );
+
+    // Low part of cz on odd cycles only, because the even cycle sums zeros
+    krl_fp_sop_cover u_cross_low_z_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[ResidueCycle]),
+        .sign         (krl_geom_pos.g_aniso.u_cross_low_z.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_cross_low_z.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_cross_low_z.mant),
+        .guard        (krl_geom_pos.g_aniso.u_cross_low_z.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_cross_low_z.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_cross_low_z.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_z.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_cross_low_z.result)
+    );
+
+    // B1 on even cycles and B2 on odd cycles
+    krl_fp_sop_cover u_b_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[WeightCycle] || valid_q[WeightCycle+1]),
+        .sign         (krl_geom_pos.g_aniso.u_b.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_b.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_b.mant),
+        .guard        (krl_geom_pos.g_aniso.u_b.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_b.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_b.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_b.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_b.result)
+    );
+  end
+
+endmodule
