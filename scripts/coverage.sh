@@ -194,6 +194,40 @@ awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f
   }
 ' "$exclusions" "$out/merged.dat" | tee "$out/report.txt"
 status=${PIPESTATUS[0]}
+
+# Cover points that only the unit testbenches reach
+mapfile -t top_files < <(find "$data/tb_default/coverage" "$data/tb_min/coverage" -name '*.dat' ! -name '*__verFiles.dat')
+if ! verilator_coverage --write "$out/merged_top.dat" "${top_files[@]}" >"$out/merge_top.log" 2>&1; then
+  cat "$out/merge_top.log"
+  echo "coverage: FAILED (verilator_coverage could not merge the top-level data)"
+  exit 1
+fi
+awk '
+  /^C \047/ {
+    count = $NF
+    body = substr($0, 4, length($0) - length(count) - 5)
+    delete key
+    fields = split(body, pairs, "\001")
+    for (i = 2; i <= fields; i++) {
+      split(pairs[i], pair, "\002")
+      key[pair[1]] = pair[2]
+    }
+    if (key["t"] != "user") next
+    point = key["f"] ":" key["l"] " " key["o"]
+    if (FILENAME == ARGV[1]) top[point] += count
+    else all[point] += count
+  }
+  END {
+    for (point in all) {
+      if (top[point] == 0) {
+        printf "cover point not hit at the top level: %s, %d hits in the unit testbenches\n", point, all[point]
+        missed++
+      }
+    }
+    printf "cover points not hit at the top level: %d\n", missed
+  }
+' "$out/merged_top.dat" "$out/merged.dat" | sort | tee "$out/top_level_misses.txt"
+
 if [ "$status" -ne 0 ]; then
   echo "coverage: FAILED (${SECONDS}s)"
   exit 1
