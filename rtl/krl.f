@@ -14,6 +14,8 @@ rtl/krl_attr_fetch.sv
 rtl/krl_desc_cache.sv
 rtl/krl_fp_lzc.sv
 rtl/krl_fp_two_diff.sv
+rtl/krl_fp_sop_term.sv
+rtl/krl_fp_sop_sum.sv
 rtl/krl_fp_sop.sv
 rtl/krl_fp_mul.sv
 rtl/krl_geom_pos.sv

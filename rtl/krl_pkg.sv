@@ -100,6 +100,13 @@ package krl_pkg;
   localparam logic [Fp32ExpW-1:0] Fp32ExpMax = '1;
   localparam int unsigned Fp32ExpCalcW = Fp32ExpW + 4;
 
+  // Exact FP32 products from two partial products
+  localparam int unsigned Fp32ProdW = 2 * Fp32MantW;
+  localparam int unsigned Fp32SplitW = Fp32MantW / 2;
+  localparam int unsigned Fp32PartW = Fp32MantW + Fp32SplitW;
+  localparam int unsigned Fp32ExpSumW = Fp32ExpW + 1;
+  localparam int unsigned Fp32ProdZerosW = $clog2(Fp32ProdW);
+
   typedef logic [Fp32W-1:0] fp32_t;
   typedef logic signed [Fp32ExpCalcW-1:0] krl_fp_exp_t;
 

@@ -5,7 +5,7 @@
 // instance whose operands never reach it leaves no miss. The geometry unit testbench reads this
 // file without the binds of the other units.
 
-bind krl_fp_sop krl_fp_sop_cover u_round_cover (
+bind krl_fp_sop_sum krl_fp_sop_cover u_round_cover (
     .clk_i      (clk_i),
     .sign       (s5_sign_q),
     .exponent   (s5_exp_q),

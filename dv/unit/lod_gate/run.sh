@@ -6,8 +6,8 @@ seed=${SEED:-1}
 mkdir -p "$out"
 rtl=()
 for file in krl_pkg.sv macros/fakeregfile_64x64.sv macros/fakeregfile_128x64.sv \
-  krl_ram_1r1w_mask.sv krl_fp_lzc.sv krl_fp_sop.sv krl_sfu_table.sv krl_sfu_lane.sv \
-  krl_regs.sv krl_lod_gate.sv; do
+  krl_ram_1r1w_mask.sv krl_fp_lzc.sv krl_fp_sop_term.sv krl_fp_sop_sum.sv krl_fp_sop.sv \
+  krl_sfu_table.sv krl_sfu_lane.sv krl_regs.sv krl_lod_gate.sv; do
   rtl+=("rtl/$file")
 done
 verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -CFLAGS -O1 -Wno-fatal \
