@@ -29,14 +29,14 @@ bind krl_geom_attr krl_fp_sop_cover u_cross_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[CrossCycle]),
-    .sign         (u_cross.s5_sign_q),
-    .exponent     (u_cross.s5_exp_q),
-    .mant         (u_cross.mant),
-    .guard        (u_cross.guard),
-    .sticky       (u_cross.sticky),
-    .zero         (u_cross.s5_zero_q),
-    .any_product  (|u_cross.s2_nonzero_q),
-    .result       (u_cross.result)
+    .sign         (u_cross.u_sum.s5_sign_q),
+    .exponent     (u_cross.u_sum.s5_exp_q),
+    .mant         (u_cross.u_sum.mant),
+    .guard        (u_cross.u_sum.guard),
+    .sticky       (u_cross.u_sum.sticky),
+    .zero         (u_cross.u_sum.s5_zero_q),
+    .any_product  (|u_cross.u_sum.s2_nonzero_q),
+    .result       (u_cross.u_sum.result)
 );
 
 // Curvature: Newton residuals, r0 on odd cycles, r1 and r2 on even cycles
@@ -44,28 +44,28 @@ bind krl_curvature krl_fp_sop_cover u_newton_a_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[Newton0Cycle] || valid_q[Newton0Cycle+1]),
-    .sign         (u_newton_a.s5_sign_q),
-    .exponent     (u_newton_a.s5_exp_q),
-    .mant         (u_newton_a.mant),
-    .guard        (u_newton_a.guard),
-    .sticky       (u_newton_a.sticky),
-    .zero         (u_newton_a.s5_zero_q),
-    .any_product  (|u_newton_a.s2_nonzero_q),
-    .result       (u_newton_a.result)
+    .sign         (u_newton_a.u_sum.s5_sign_q),
+    .exponent     (u_newton_a.u_sum.s5_exp_q),
+    .mant         (u_newton_a.u_sum.mant),
+    .guard        (u_newton_a.u_sum.guard),
+    .sticky       (u_newton_a.u_sum.sticky),
+    .zero         (u_newton_a.u_sum.s5_zero_q),
+    .any_product  (|u_newton_a.u_sum.s2_nonzero_q),
+    .result       (u_newton_a.u_sum.result)
 );
 
 bind krl_curvature krl_fp_sop_cover u_newton_b_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[Newton0Cycle+1]),
-    .sign         (u_newton_b.s5_sign_q),
-    .exponent     (u_newton_b.s5_exp_q),
-    .mant         (u_newton_b.mant),
-    .guard        (u_newton_b.guard),
-    .sticky       (u_newton_b.sticky),
-    .zero         (u_newton_b.s5_zero_q),
-    .any_product  (|u_newton_b.s2_nonzero_q),
-    .result       (u_newton_b.result)
+    .sign         (u_newton_b.u_sum.s5_sign_q),
+    .exponent     (u_newton_b.u_sum.s5_exp_q),
+    .mant         (u_newton_b.u_sum.mant),
+    .guard        (u_newton_b.u_sum.guard),
+    .sticky       (u_newton_b.u_sum.sticky),
+    .zero         (u_newton_b.u_sum.s5_zero_q),
+    .any_product  (|u_newton_b.u_sum.s2_nonzero_q),
+    .result       (u_newton_b.u_sum.result)
 );
 
 // Curvature dots on both cycles, except the fourth, whose odd cycle sums zeros
@@ -73,56 +73,56 @@ bind krl_curvature krl_fp_sop_cover u_dot0_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[QDotCycle] || valid_q[DiffDotCycle]),
-    .sign         (g_dot[0].u_dot.s5_sign_q),
-    .exponent     (g_dot[0].u_dot.s5_exp_q),
-    .mant         (g_dot[0].u_dot.mant),
-    .guard        (g_dot[0].u_dot.guard),
-    .sticky       (g_dot[0].u_dot.sticky),
-    .zero         (g_dot[0].u_dot.s5_zero_q),
-    .any_product  (|g_dot[0].u_dot.s2_nonzero_q),
-    .result       (g_dot[0].u_dot.result)
+    .sign         (g_dot[0].u_dot.u_sum.s5_sign_q),
+    .exponent     (g_dot[0].u_dot.u_sum.s5_exp_q),
+    .mant         (g_dot[0].u_dot.u_sum.mant),
+    .guard        (g_dot[0].u_dot.u_sum.guard),
+    .sticky       (g_dot[0].u_dot.u_sum.sticky),
+    .zero         (g_dot[0].u_dot.u_sum.s5_zero_q),
+    .any_product  (|g_dot[0].u_dot.u_sum.s2_nonzero_q),
+    .result       (g_dot[0].u_dot.u_sum.result)
 );
 
 bind krl_curvature krl_fp_sop_cover u_dot1_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[QDotCycle] || valid_q[DiffDotCycle]),
-    .sign         (g_dot[1].u_dot.s5_sign_q),
-    .exponent     (g_dot[1].u_dot.s5_exp_q),
-    .mant         (g_dot[1].u_dot.mant),
-    .guard        (g_dot[1].u_dot.guard),
-    .sticky       (g_dot[1].u_dot.sticky),
-    .zero         (g_dot[1].u_dot.s5_zero_q),
-    .any_product  (|g_dot[1].u_dot.s2_nonzero_q),
-    .result       (g_dot[1].u_dot.result)
+    .sign         (g_dot[1].u_dot.u_sum.s5_sign_q),
+    .exponent     (g_dot[1].u_dot.u_sum.s5_exp_q),
+    .mant         (g_dot[1].u_dot.u_sum.mant),
+    .guard        (g_dot[1].u_dot.u_sum.guard),
+    .sticky       (g_dot[1].u_dot.u_sum.sticky),
+    .zero         (g_dot[1].u_dot.u_sum.s5_zero_q),
+    .any_product  (|g_dot[1].u_dot.u_sum.s2_nonzero_q),
+    .result       (g_dot[1].u_dot.u_sum.result)
 );
 
 bind krl_curvature krl_fp_sop_cover u_dot2_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[QDotCycle] || valid_q[DiffDotCycle]),
-    .sign         (g_dot[2].u_dot.s5_sign_q),
-    .exponent     (g_dot[2].u_dot.s5_exp_q),
-    .mant         (g_dot[2].u_dot.mant),
-    .guard        (g_dot[2].u_dot.guard),
-    .sticky       (g_dot[2].u_dot.sticky),
-    .zero         (g_dot[2].u_dot.s5_zero_q),
-    .any_product  (|g_dot[2].u_dot.s2_nonzero_q),
-    .result       (g_dot[2].u_dot.result)
+    .sign         (g_dot[2].u_dot.u_sum.s5_sign_q),
+    .exponent     (g_dot[2].u_dot.u_sum.s5_exp_q),
+    .mant         (g_dot[2].u_dot.u_sum.mant),
+    .guard        (g_dot[2].u_dot.u_sum.guard),
+    .sticky       (g_dot[2].u_dot.u_sum.sticky),
+    .zero         (g_dot[2].u_dot.u_sum.s5_zero_q),
+    .any_product  (|g_dot[2].u_dot.u_sum.s2_nonzero_q),
+    .result       (g_dot[2].u_dot.u_sum.result)
 );
 
 bind krl_curvature krl_fp_sop_cover u_dot3_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[QDotCycle]),
-    .sign         (g_dot[3].u_dot.s5_sign_q),
-    .exponent     (g_dot[3].u_dot.s5_exp_q),
-    .mant         (g_dot[3].u_dot.mant),
-    .guard        (g_dot[3].u_dot.guard),
-    .sticky       (g_dot[3].u_dot.sticky),
-    .zero         (g_dot[3].u_dot.s5_zero_q),
-    .any_product  (|g_dot[3].u_dot.s2_nonzero_q),
-    .result       (g_dot[3].u_dot.result)
+    .sign         (g_dot[3].u_dot.u_sum.s5_sign_q),
+    .exponent     (g_dot[3].u_dot.u_sum.s5_exp_q),
+    .mant         (g_dot[3].u_dot.u_sum.mant),
+    .guard        (g_dot[3].u_dot.u_sum.guard),
+    .sticky       (g_dot[3].u_dot.u_sum.sticky),
+    .zero         (g_dot[3].u_dot.u_sum.s5_zero_q),
+    .any_product  (|g_dot[3].u_dot.u_sum.s2_nonzero_q),
+    .result       (g_dot[3].u_dot.u_sum.result)
 );
 
 // Curvature scaled dots: s0 on odd cycles, s1 and s2 on even cycles
@@ -157,28 +157,28 @@ bind krl_curvature krl_fp_sop_cover u_facing_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[Root12Cycle]),
-    .sign         (u_facing.s5_sign_q),
-    .exponent     (u_facing.s5_exp_q),
-    .mant         (u_facing.mant),
-    .guard        (u_facing.guard),
-    .sticky       (u_facing.sticky),
-    .zero         (u_facing.s5_zero_q),
-    .any_product  (|u_facing.s2_nonzero_q),
-    .result       (u_facing.result)
+    .sign         (u_facing.u_sum.s5_sign_q),
+    .exponent     (u_facing.u_sum.s5_exp_q),
+    .mant         (u_facing.u_sum.mant),
+    .guard        (u_facing.u_sum.guard),
+    .sticky       (u_facing.u_sum.sticky),
+    .zero         (u_facing.u_sum.s5_zero_q),
+    .any_product  (|u_facing.u_sum.s2_nonzero_q),
+    .result       (u_facing.u_sum.result)
 );
 
 bind krl_curvature krl_fp_sop_cover u_sum_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[SumCycle]),
-    .sign         (u_sum.s5_sign_q),
-    .exponent     (u_sum.s5_exp_q),
-    .mant         (u_sum.mant),
-    .guard        (u_sum.guard),
-    .sticky       (u_sum.sticky),
-    .zero         (u_sum.s5_zero_q),
-    .any_product  (|u_sum.s2_nonzero_q),
-    .result       (u_sum.result)
+    .sign         (u_sum.u_sum.s5_sign_q),
+    .exponent     (u_sum.u_sum.s5_exp_q),
+    .mant         (u_sum.u_sum.mant),
+    .guard        (u_sum.u_sum.guard),
+    .sticky       (u_sum.u_sum.sticky),
+    .zero         (u_sum.u_sum.s5_zero_q),
+    .any_product  (|u_sum.u_sum.s2_nonzero_q),
+    .result       (u_sum.u_sum.result)
 );
 
 // Major axis: u on even cycles and v on odd cycles
@@ -186,14 +186,14 @@ bind krl_major_axis krl_fp_sop_cover u_image_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[ImageCycle] || valid_q[ImageCycle+1]),
-    .sign         (u_image.s5_sign_q),
-    .exponent     (u_image.s5_exp_q),
-    .mant         (u_image.mant),
-    .guard        (u_image.guard),
-    .sticky       (u_image.sticky),
-    .zero         (u_image.s5_zero_q),
-    .any_product  (|u_image.s2_nonzero_q),
-    .result       (u_image.result)
+    .sign         (u_image.u_sum.s5_sign_q),
+    .exponent     (u_image.u_sum.s5_exp_q),
+    .mant         (u_image.u_sum.mant),
+    .guard        (u_image.u_sum.guard),
+    .sticky       (u_image.u_sum.sticky),
+    .zero         (u_image.u_sum.s5_zero_q),
+    .any_product  (|u_image.u_sum.s2_nonzero_q),
+    .result       (u_image.u_sum.result)
 );
 
 // Geometry-LOD gate: the width of every accepted query
@@ -201,12 +201,12 @@ bind krl_lod_gate krl_fp_sop_cover u_width_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .operand_valid(valid_q[StageScreen]),
-    .sign         (u_width.s5_sign_q),
-    .exponent     (u_width.s5_exp_q),
-    .mant         (u_width.mant),
-    .guard        (u_width.guard),
-    .sticky       (u_width.sticky),
-    .zero         (u_width.s5_zero_q),
-    .any_product  (|u_width.s2_nonzero_q),
-    .result       (u_width.result)
+    .sign         (u_width.u_sum.s5_sign_q),
+    .exponent     (u_width.u_sum.s5_exp_q),
+    .mant         (u_width.u_sum.mant),
+    .guard        (u_width.u_sum.guard),
+    .sticky       (u_width.u_sum.sticky),
+    .zero         (u_width.u_sum.s5_zero_q),
+    .any_product  (|u_width.u_sum.s2_nonzero_q),
+    .result       (u_width.u_sum.result)
 );

@@ -31,14 +31,14 @@ module krl_geom_pos_fp_cover
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .operand_valid(valid_q[CrossCycle] || valid_q[CrossCycle+1]),
-      .sign         (krl_geom_pos.u_cross_xy.s5_sign_q),
-      .exponent     (krl_geom_pos.u_cross_xy.s5_exp_q),
-      .mant         (krl_geom_pos.u_cross_xy.mant),
-      .guard        (krl_geom_pos.u_cross_xy.guard),
-      .sticky       (krl_geom_pos.u_cross_xy.sticky),
-      .zero         (krl_geom_pos.u_cross_xy.s5_zero_q),
-      .any_product  (|krl_geom_pos.u_cross_xy.s2_nonzero_q),
-      .result       (krl_geom_pos.u_cross_xy.result)
+      .sign         (krl_geom_pos.u_cross_xy.u_sum.s5_sign_q),
+      .exponent     (krl_geom_pos.u_cross_xy.u_sum.s5_exp_q),
+      .mant         (krl_geom_pos.u_cross_xy.u_sum.mant),
+      .guard        (krl_geom_pos.u_cross_xy.u_sum.guard),
+      .sticky       (krl_geom_pos.u_cross_xy.u_sum.sticky),
+      .zero         (krl_geom_pos.u_cross_xy.u_sum.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_cross_xy.u_sum.s2_nonzero_q),
+      .result       (krl_geom_pos.u_cross_xy.u_sum.result)
   );
 
   // cz on odd cycles and w_hit on even cycles, each at its own cycle of the hit
@@ -46,14 +46,14 @@ module krl_geom_pos_fp_cover
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .operand_valid(valid_q[CrossCycle] || valid_q[WhitCycle]),
-      .sign         (krl_geom_pos.u_cross_zw.s5_sign_q),
-      .exponent     (krl_geom_pos.u_cross_zw.s5_exp_q),
-      .mant         (krl_geom_pos.u_cross_zw.mant),
-      .guard        (krl_geom_pos.u_cross_zw.guard),
-      .sticky       (krl_geom_pos.u_cross_zw.sticky),
-      .zero         (krl_geom_pos.u_cross_zw.s5_zero_q),
-      .any_product  (|krl_geom_pos.u_cross_zw.s2_nonzero_q),
-      .result       (krl_geom_pos.u_cross_zw.result)
+      .sign         (krl_geom_pos.u_cross_zw.u_sum.s5_sign_q),
+      .exponent     (krl_geom_pos.u_cross_zw.u_sum.s5_exp_q),
+      .mant         (krl_geom_pos.u_cross_zw.u_sum.mant),
+      .guard        (krl_geom_pos.u_cross_zw.u_sum.guard),
+      .sticky       (krl_geom_pos.u_cross_zw.u_sum.sticky),
+      .zero         (krl_geom_pos.u_cross_zw.u_sum.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_cross_zw.u_sum.s2_nonzero_q),
+      .result       (krl_geom_pos.u_cross_zw.u_sum.result)
   );
 
   // c.d on even cycles and c.c on odd cycles
@@ -61,14 +61,14 @@ module krl_geom_pos_fp_cover
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .operand_valid(valid_q[DotCycle] || valid_q[DotCycle+1]),
-      .sign         (krl_geom_pos.u_dot_cd.s5_sign_q),
-      .exponent     (krl_geom_pos.u_dot_cd.s5_exp_q),
-      .mant         (krl_geom_pos.u_dot_cd.mant),
-      .guard        (krl_geom_pos.u_dot_cd.guard),
-      .sticky       (krl_geom_pos.u_dot_cd.sticky),
-      .zero         (krl_geom_pos.u_dot_cd.s5_zero_q),
-      .any_product  (|krl_geom_pos.u_dot_cd.s2_nonzero_q),
-      .result       (krl_geom_pos.u_dot_cd.result)
+      .sign         (krl_geom_pos.u_dot_cd.u_sum.s5_sign_q),
+      .exponent     (krl_geom_pos.u_dot_cd.u_sum.s5_exp_q),
+      .mant         (krl_geom_pos.u_dot_cd.u_sum.mant),
+      .guard        (krl_geom_pos.u_dot_cd.u_sum.guard),
+      .sticky       (krl_geom_pos.u_dot_cd.u_sum.sticky),
+      .zero         (krl_geom_pos.u_dot_cd.u_sum.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_dot_cd.u_sum.s2_nonzero_q),
+      .result       (krl_geom_pos.u_dot_cd.u_sum.result)
   );
 
   // d.d on even cycles only, because the odd cycle sums zeros
@@ -76,14 +76,14 @@ module krl_geom_pos_fp_cover
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .operand_valid(valid_q[DotCycle]),
-      .sign         (krl_geom_pos.u_dot_dd.s5_sign_q),
-      .exponent     (krl_geom_pos.u_dot_dd.s5_exp_q),
-      .mant         (krl_geom_pos.u_dot_dd.mant),
-      .guard        (krl_geom_pos.u_dot_dd.guard),
-      .sticky       (krl_geom_pos.u_dot_dd.sticky),
-      .zero         (krl_geom_pos.u_dot_dd.s5_zero_q),
-      .any_product  (|krl_geom_pos.u_dot_dd.s2_nonzero_q),
-      .result       (krl_geom_pos.u_dot_dd.result)
+      .sign         (krl_geom_pos.u_dot_dd.u_sum.s5_sign_q),
+      .exponent     (krl_geom_pos.u_dot_dd.u_sum.s5_exp_q),
+      .mant         (krl_geom_pos.u_dot_dd.u_sum.mant),
+      .guard        (krl_geom_pos.u_dot_dd.u_sum.guard),
+      .sticky       (krl_geom_pos.u_dot_dd.u_sum.sticky),
+      .zero         (krl_geom_pos.u_dot_dd.u_sum.s5_zero_q),
+      .any_product  (|krl_geom_pos.u_dot_dd.u_sum.s2_nonzero_q),
+      .result       (krl_geom_pos.u_dot_dd.u_sum.result)
   );
 
   // Curvature terms
@@ -94,14 +94,14 @@ module krl_geom_pos_fp_cover
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
           .operand_valid(valid_q[QCycle] || valid_q[QCycle+1]),
-          .sign         (krl_geom_pos.g_curv.g_q[k].u_q.s5_sign_q),
-          .exponent     (krl_geom_pos.g_curv.g_q[k].u_q.s5_exp_q),
-          .mant         (krl_geom_pos.g_curv.g_q[k].u_q.mant),
-          .guard        (krl_geom_pos.g_curv.g_q[k].u_q.guard),
-          .sticky       (krl_geom_pos.g_curv.g_q[k].u_q.sticky),
-          .zero         (krl_geom_pos.g_curv.g_q[k].u_q.s5_zero_q),
-          .any_product  (|krl_geom_pos.g_curv.g_q[k].u_q.s2_nonzero_q),
-          .result       (krl_geom_pos.g_curv.g_q[k].u_q.result)
+          .sign         (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.s5_sign_q),
+          .exponent     (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.s5_exp_q),
+          .mant         (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.mant),
+          .guard        (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.guard),
+          .sticky       (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.sticky),
+          .zero         (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_curv.g_q[k].u_q.u_sum.s2_nonzero_q),
+          .result       (krl_geom_pos.g_curv.g_q[k].u_q.u_sum.result)
       );
     end
 
@@ -110,14 +110,14 @@ module krl_geom_pos_fp_cover
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .operand_valid(valid_q[QCycle]),
-        .sign         (krl_geom_pos.g_curv.u_half_d.s5_sign_q),
-        .exponent     (krl_geom_pos.g_curv.u_half_d.s5_exp_q),
-        .mant         (krl_geom_pos.g_curv.u_half_d.mant),
-        .guard        (krl_geom_pos.g_curv.u_half_d.guard),
-        .sticky       (krl_geom_pos.g_curv.u_half_d.sticky),
-        .zero         (krl_geom_pos.g_curv.u_half_d.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_curv.u_half_d.s2_nonzero_q),
-        .result       (krl_geom_pos.g_curv.u_half_d.result)
+        .sign         (krl_geom_pos.g_curv.u_half_d.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_curv.u_half_d.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_curv.u_half_d.u_sum.mant),
+        .guard        (krl_geom_pos.g_curv.u_half_d.u_sum.guard),
+        .sticky       (krl_geom_pos.g_curv.u_half_d.u_sum.sticky),
+        .zero         (krl_geom_pos.g_curv.u_half_d.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_curv.u_half_d.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_curv.u_half_d.u_sum.result)
     );
 
     krl_fp_mul_cover u_f_cover (
@@ -158,28 +158,28 @@ module krl_geom_pos_fp_cover
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
           .operand_valid(valid_q[SideCycle] || valid_q[SideCycle+1]),
-          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_sign_q),
-          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_exp_q),
-          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.mant),
-          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_hi.guard),
-          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.sticky),
-          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.s5_zero_q),
-          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_hi.s2_nonzero_q),
-          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.result)
+          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_sign_q),
+          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_exp_q),
+          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.mant),
+          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.guard),
+          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.sticky),
+          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s2_nonzero_q),
+          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.result)
       );
 
       krl_fp_sop_cover u_side_lo_cover (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
           .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
-          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_sign_q),
-          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_exp_q),
-          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.mant),
-          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_lo.guard),
-          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.sticky),
-          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.s5_zero_q),
-          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_lo.s2_nonzero_q),
-          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.result)
+          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_sign_q),
+          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_exp_q),
+          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.mant),
+          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.guard),
+          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.sticky),
+          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s2_nonzero_q),
+          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.result)
       );
     end
 
@@ -188,14 +188,14 @@ module krl_geom_pos_fp_cover
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
-        .sign         (krl_geom_pos.g_aniso.u_cross_low_xy.s5_sign_q),
-        .exponent     (krl_geom_pos.g_aniso.u_cross_low_xy.s5_exp_q),
-        .mant         (krl_geom_pos.g_aniso.u_cross_low_xy.mant),
-        .guard        (krl_geom_pos.g_aniso.u_cross_low_xy.guard),
-        .sticky       (krl_geom_pos.g_aniso.u_cross_low_xy.sticky),
-        .zero         (krl_geom_pos.g_aniso.u_cross_low_xy.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_xy.s2_nonzero_q),
-        .result       (krl_geom_pos.g_aniso.u_cross_low_xy.result)
+        .sign         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.result)
     );
 
     // Low part of cz on odd cycles only, because the even cycle sums zeros
@@ -203,14 +203,14 @@ module krl_geom_pos_fp_cover
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .operand_valid(valid_q[ResidueCycle]),
-        .sign         (krl_geom_pos.g_aniso.u_cross_low_z.s5_sign_q),
-        .exponent     (krl_geom_pos.g_aniso.u_cross_low_z.s5_exp_q),
-        .mant         (krl_geom_pos.g_aniso.u_cross_low_z.mant),
-        .guard        (krl_geom_pos.g_aniso.u_cross_low_z.guard),
-        .sticky       (krl_geom_pos.g_aniso.u_cross_low_z.sticky),
-        .zero         (krl_geom_pos.g_aniso.u_cross_low_z.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_z.s2_nonzero_q),
-        .result       (krl_geom_pos.g_aniso.u_cross_low_z.result)
+        .sign         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.result)
     );
 
     // B1 on even cycles and B2 on odd cycles
@@ -218,14 +218,14 @@ module krl_geom_pos_fp_cover
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .operand_valid(valid_q[WeightCycle] || valid_q[WeightCycle+1]),
-        .sign         (krl_geom_pos.g_aniso.u_b.s5_sign_q),
-        .exponent     (krl_geom_pos.g_aniso.u_b.s5_exp_q),
-        .mant         (krl_geom_pos.g_aniso.u_b.mant),
-        .guard        (krl_geom_pos.g_aniso.u_b.guard),
-        .sticky       (krl_geom_pos.g_aniso.u_b.sticky),
-        .zero         (krl_geom_pos.g_aniso.u_b.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_aniso.u_b.s2_nonzero_q),
-        .result       (krl_geom_pos.g_aniso.u_b.result)
+        .sign         (krl_geom_pos.g_aniso.u_b.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_b.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_b.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_b.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_b.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_b.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_b.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_b.u_sum.result)
     );
   end
 
