@@ -95,9 +95,20 @@ Units
        order.
    * - ``krl_regs``
      - APB4 registers.
-   * - ``krl_ram_1r1w``
-     - RAM wrapper, mapped to the ASAP7 register-file macros above 4,096
-       bits and to flops below.
+   * - ``krl_fp_two_diff``, ``krl_fp_sop``, ``krl_fp_mul``, ``krl_fp_lzc``
+     - FP32 operators of the geometry phases and the gate (exact difference,
+       sum of products, product, leading-zero count). ``krl_fp_sop`` is built
+       from ``krl_fp_sop_term`` and ``krl_fp_sop_sum``.
+   * - ``krl_sfu_table``
+     - Coefficient tables of the SFU lanes, the only generated RTL.
+   * - ``krl_fifo``, ``krl_lowest_set``, ``krl_rr_pick``
+     - FIFO on flops, lowest-set-bit finder and round-robin picker.
+   * - ``krl_ram_1r1w``, ``krl_ram_1r1w_mask``
+     - RAM wrappers, without and with a write mask, mapped to the ASAP7
+       register-file macros above 4,096 bits and to flops below.
+   * - ``krl_pkg``
+     - Configuration struct, request and response structs, number formats,
+       register offsets and the packing of stored rows.
 
 Intake and dispatch
 ===================
@@ -184,11 +195,26 @@ Geometry and the special-function unit
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums a
-parameter number of signed FP32 products (2 to 11 in this design) with a
-single rounding. Each product is formed exactly, aligned under the largest in
-a window of 48 to 96 bits and summed in carry-save form. The cross product
-components use all four partial products of the high and low edges, which is
-what keeps thin triangles accurate. A single product is rounded by
+parameter number of signed FP32 products (2 to 11 in this design, in nine
+parameter sets) with a single rounding, six cycles after its operands. It
+holds no logic of its own and wires one ``krl_fp_sop_term`` per product into
+one ``krl_fp_sop_sum``:
+
+* ``krl_fp_sop_term`` is stage 1 of one product. It multiplies the first
+  mantissa by each half of the second, which gives two exact partial products,
+  and registers them with the exponent sum, the sign and the count of trailing
+  zeros.
+* ``krl_fp_sop_sum`` is stages 2 to 6. It joins each pair of partial products
+  into the exact product, aligns every product under the largest in a window
+  of 48 to 96 bits, compresses them in carry-save form, adds, normalizes and
+  rounds once to nearest even. Bits that fall below the window are kept as a
+  sticky bit.
+
+We split the operator this way because the sets of 8 to 11 terms are too
+large to lay out whole, and their terms and sum can be laid out apart. The
+parameters, ports and latency of ``krl_fp_sop`` did not change. The cross
+product components use all four partial products of the high and low edges,
+which is what keeps thin triangles accurate. A single product is rounded by
 ``krl_fp_mul``, which gives the same result as a one-term sum without the
 window, and a sum whose factors b are all powers of two (q1 and q2 below) is
 built with no multipliers. A hit enters each phase at most every two clocks,
@@ -311,4 +337,8 @@ unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
    * - Descriptor store
      - 64 x 32
      - 64 x 32
+     - Flops
+   * - Per-tag secondary flag and status, and lane
+     - 128 x 5 each
+     - 128 x 5 each
      - Flops
