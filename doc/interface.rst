@@ -69,9 +69,47 @@ Ports
    "``query_req_i``", "in", "``query_req_t``", "LOD query"
    "``query_rsp_valid_o``", "out", "1", "LOD answer valid (no backpressure)"
    "``query_rsp_o``", "out", "``query_rsp_t``", "LOD answer"
-   "``attr_ar*``, ``attr_r*``", "", "", "AXI4 read master for attribute records (AR and R channels)"
-   "``desc_ar*``, ``desc_r*``", "", "", "AXI4 read master for texture descriptors (AR and R channels)"
-   "``psel_i`` .. ``pslverr_o``", "", "", "APB4 register slave, 32-bit data, 12-bit address"
+
+The two AXI4 read masters have the same signals, with the prefix ``attr_``
+for attribute records and ``desc_`` for texture descriptors. They differ only
+in the ID width. The write channels are not present.
+
+.. csv-table:: AXI4 read master signals
+   :header: "Signal", "Direction", "Width", "Description"
+   :widths: 22, 8, 12, 58
+
+   "``*_arvalid_o``", "out", "1", "Read address valid"
+   "``*_arready_i``", "in", "1", "Read address ready"
+   "``*_arid_o``", "out", "4 (``attr_``), 6 (``desc_``)", "Read ID"
+   "``*_araddr_o``", "out", "48", "Byte address"
+   "``*_arlen_o``", "out", "8", "Burst length minus one"
+   "``*_arsize_o``", "out", "3", "Beat size, log2 of bytes"
+   "``*_arburst_o``", "out", "2", "Burst type"
+   "``*_arlock_o``", "out", "1", "Lock type"
+   "``*_arcache_o``", "out", "4", "Memory type"
+   "``*_arprot_o``", "out", "3", "Protection type"
+   "``*_arqos_o``", "out", "4", "Quality of service"
+   "``*_rvalid_i``", "in", "1", "Read data valid"
+   "``*_rready_o``", "out", "1", "Read data ready"
+   "``*_rid_i``", "in", "4 (``attr_``), 6 (``desc_``)", "Read ID"
+   "``*_rdata_i``", "in", "256", "Read data"
+   "``*_rresp_i``", "in", "2", "Read response"
+   "``*_rlast_i``", "in", "1", "Last beat of the burst"
+
+.. csv-table:: APB4 slave signals
+   :header: "Signal", "Direction", "Width", "Description"
+   :widths: 22, 8, 12, 58
+
+   "``psel_i``", "in", "1", "Select"
+   "``penable_i``", "in", "1", "Enable (access phase)"
+   "``pwrite_i``", "in", "1", "Write"
+   "``paddr_i``", "in", "12", "Byte address"
+   "``pwdata_i``", "in", "32", "Write data"
+   "``pstrb_i``", "in", "4", "Write byte strobes"
+   "``pprot_i``", "in", "3", "Protection type (ignored)"
+   "``pready_o``", "out", "1", "Ready"
+   "``prdata_o``", "out", "32", "Read data (zero outside a read access)"
+   "``pslverr_o``", "out", "1", "Slave error"
 
 The request and response structs are type parameters of ``krl_top``
 (``hit_req_t``, ``hit_rsp_t``, ``query_req_t``, ``query_rsp_t``). Their default
@@ -450,8 +488,9 @@ LOD query
 At a BVH node tagged with an LOD group, the traversal unit asks which level of
 the group's clustered mesh to traverse. The answer depends only on the query
 and the group's registers, so it comes back at a fixed latency of
-``GateLatency`` cycles (``krl_pkg``), one query per clock, with no
-backpressure. ``query_ready_o`` is high from the second cycle after reset on.
+12 cycles (``GateLatency`` in ``krl_pkg``), one query per clock, with no
+backpressure. A query accepted in cycle n has its answer valid in cycle
+n + 12. ``query_ready_o`` is high from the second cycle after reset on.
 
 .. csv-table:: ``krl_query_req_t``
    :header: "Field", "Bits", "Meaning"
@@ -547,6 +586,7 @@ Latency
 =======
 
 With the descriptor cached, the hit at the head of its warp and the texture
-unit ready, the response leaves at most 40 cycles after the hit's attribute
-read completes, counting from acceptance and subtracting the read latency
-(from the AR handshake to the RLAST handshake).
+unit ready, the response handshake comes at most 40 cycles plus the read
+latency after the hit is accepted. The read latency is counted from the
+hit's AR handshake to its RLAST handshake. For example, a hit whose read
+takes 120 cycles returns at most 160 cycles after acceptance.
