@@ -117,7 +117,8 @@ from a reading of the RTL.
      - "λ never decreases as \|w\| grows" conflicts with the formula past the
        focus.
      - medium
-     - The invariant is stated on \|w_hit\| in the interface specification.
+     - The invariant is stated on \|w_hit\| (*Krump-LOD interface*, section
+       Accuracy and invariants).
      - Top-level test ``monotonic``.
    * - 13
      - An append to a warp whose only tag retires in the same cycle could be
@@ -163,7 +164,8 @@ from a reading of the RTL.
      - medium
      - Each ready comes from a flop that reset clears and the first clock
        after reset sets, so every ready is low in the first cycle after reset.
-       The interface specification states the first cycles.
+       *Krump-LOD interface*, section Clock and reset, states the first
+       cycles.
      - Top-level tests ``reset``, ``query_reset``, ``reset_fill`` and
        ``reset_apb``, and the reset rule checked at every release of reset in
        every top-level test. Unit tests of the five units that own a ready
