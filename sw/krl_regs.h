@@ -59,7 +59,7 @@
 #define KRL_INVALIDATE_ALL_SHIFT    31u
 #define KRL_INVALIDATE_ALL_MASK     0x80000000u
 
-/* GATE_ADDR selects the table entry that GATE_DATA writes; the level advances after each write */
+/* GATE_ADDR selects the table entry that GATE_DATA writes, and each write advances the level */
 #define KRL_GATE_ADDR_GROUP_SHIFT 0u
 #define KRL_GATE_ADDR_GROUP_MASK  0x0000003Fu
 #define KRL_GATE_ADDR_LEVEL_SHIFT 8u
@@ -76,7 +76,8 @@
 #define KRL_QST_ERR_NAN 0x2u
 #define KRL_QST_ERR_INF 0x3u
 
-/* Kinds counted by STATUS bit k and COUNT_k */
+/* Kinds counted by STATUS bit k and COUNT_k
+   STATUS bits clear when written with 1, and any write to COUNT_k clears it. */
 #define KRL_KIND_ERR_NAN      0u
 #define KRL_KIND_ERR_INF      1u
 #define KRL_KIND_ERR_ZERO_DIR 2u
