@@ -448,7 +448,7 @@ not listed read as zero.
    "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
    "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
    "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every count of kind k. Writing 1 in a strobed byte clears the bit, but a count of kind k in the cycle the write completes leaves bit k set."
-   "0x040 + 4k", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
+   "0x040 + 4k (k = 0 to 8)", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
 
 .. csv-table:: Kinds counted by STATUS and COUNT_k
    :header: "k", "Kind"
@@ -568,7 +568,7 @@ Group registers and the table
    :header: "Offset", "Name", "Access", "Bits", "Reset", "Description"
    :widths: 8, 18, 8, 10, 8, 48
 
-   "0x100", "GATE_ADDR", "RW", "11:8, 5:0", "0", "Table write pointer: bits 5:0 group, bits 11:8 level"
+   "0x100", "GATE_ADDR", "RW", "11:8, 5:0", "0", "Table write pointer, with the group in bits 5:0 and the level in bits 11:8"
    "0x104", "GATE_DATA", "WO", "31:0", "", "Writes e_level of the pointed group and then adds one to the level (wrapping from 15 to 0 within the group). Unstrobed bytes are taken as zero."
    "0x200 + 4g", "GROUP_BUDGET[g]", "RW", "31:0", "0", "Budget b of group g, FP32"
    "0x300 + 4g", "GROUP_LEVELS[g]", "RW", "4:0", "0", "Level count n of group g"
