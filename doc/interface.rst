@@ -394,7 +394,7 @@ Ordering and shared resources
    "One warp", "Responses leave in the order the hits were accepted."
    "Different warps", "Order is free."
    "One tag", "Not visible at the ports. A tag is reused only after its response has entered the reorder buffer's output queue."
-   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them."
+   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them. A failed fill is not kept. The hits waiting on it get ``KrlStErrDesc``, and a later lookup of the texture starts a new fill."
    "One descriptor cache entry", "An entry is never refilled while any hit is waiting on it or will still read it."
    "One attribute AXI ID", "ID = tag mod 16. Reads of one ID return in order, as AXI requires. Different IDs may return in any order, with beats interleaved."
    "One register", "APB accesses are serial. A register write takes effect for every hit accepted after the write completes. Hits accepted earlier may see the old or the new value."
