@@ -212,9 +212,8 @@ one ``krl_fp_sop_sum``:
 
 We split the operator this way because the sets of 8 to 11 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The
-parameters, ports and latency of ``krl_fp_sop`` did not change. The cross
-product components use all four partial products of the high and low edges,
-which is what keeps thin triangles accurate. A single product is rounded by
+cross product components use all four partial products of the high and low
+edges, which is what keeps thin triangles accurate. A single product is rounded by
 ``krl_fp_mul``, which gives the same result as a one-term sum without the
 window, and a sum whose factors b are all powers of two (q1 and q2 below) is
 built with no multipliers. A hit enters each phase at most every two clocks,
