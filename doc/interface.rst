@@ -69,9 +69,47 @@ Ports
    "``query_req_i``", "in", "``query_req_t``", "LOD query"
    "``query_rsp_valid_o``", "out", "1", "LOD answer valid (no backpressure)"
    "``query_rsp_o``", "out", "``query_rsp_t``", "LOD answer"
-   "``attr_ar*``, ``attr_r*``", "", "", "AXI4 read master for attribute records (AR and R channels)"
-   "``desc_ar*``, ``desc_r*``", "", "", "AXI4 read master for texture descriptors (AR and R channels)"
-   "``psel_i`` .. ``pslverr_o``", "", "", "APB4 register slave, 32-bit data, 12-bit address"
+
+The two AXI4 read masters have the same signals, with the prefix ``attr_``
+for attribute records and ``desc_`` for texture descriptors. They differ only
+in the ID width. The write channels are not present.
+
+.. csv-table:: AXI4 read master signals
+   :header: "Signal", "Direction", "Width", "Description"
+   :widths: 22, 8, 12, 58
+
+   "``*_arvalid_o``", "out", "1", "Read address valid"
+   "``*_arready_i``", "in", "1", "Read address ready"
+   "``*_arid_o``", "out", "4 (``attr_``), 6 (``desc_``)", "Read ID"
+   "``*_araddr_o``", "out", "48", "Byte address"
+   "``*_arlen_o``", "out", "8", "Burst length minus one"
+   "``*_arsize_o``", "out", "3", "Beat size, log2 of bytes"
+   "``*_arburst_o``", "out", "2", "Burst type"
+   "``*_arlock_o``", "out", "1", "Lock type"
+   "``*_arcache_o``", "out", "4", "Memory type"
+   "``*_arprot_o``", "out", "3", "Protection type"
+   "``*_arqos_o``", "out", "4", "Quality of service"
+   "``*_rvalid_i``", "in", "1", "Read data valid"
+   "``*_rready_o``", "out", "1", "Read data ready"
+   "``*_rid_i``", "in", "4 (``attr_``), 6 (``desc_``)", "Read ID"
+   "``*_rdata_i``", "in", "256", "Read data"
+   "``*_rresp_i``", "in", "2", "Read response"
+   "``*_rlast_i``", "in", "1", "Last beat of the burst"
+
+.. csv-table:: APB4 slave signals
+   :header: "Signal", "Direction", "Width", "Description"
+   :widths: 22, 8, 12, 58
+
+   "``psel_i``", "in", "1", "Select"
+   "``penable_i``", "in", "1", "Enable (access phase)"
+   "``pwrite_i``", "in", "1", "Write"
+   "``paddr_i``", "in", "12", "Byte address"
+   "``pwdata_i``", "in", "32", "Write data"
+   "``pstrb_i``", "in", "4", "Write byte strobes"
+   "``pprot_i``", "in", "3", "Protection type (ignored)"
+   "``pready_o``", "out", "1", "Ready"
+   "``prdata_o``", "out", "32", "Read data (zero outside a read access)"
+   "``pslverr_o``", "out", "1", "Slave error"
 
 The request and response structs are type parameters of ``krl_top``
 (``hit_req_t``, ``hit_rsp_t``, ``query_req_t``, ``query_rsp_t``). Their default
@@ -356,7 +394,7 @@ Ordering and shared resources
    "One warp", "Responses leave in the order the hits were accepted."
    "Different warps", "Order is free."
    "One tag", "Not visible at the ports. A tag is reused only after its response has entered the reorder buffer's output queue."
-   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them."
+   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them. A failed fill is not kept. The hits waiting on it get ``KrlStErrDesc``, and a later lookup of the texture starts a new fill."
    "One descriptor cache entry", "An entry is never refilled while any hit is waiting on it or will still read it."
    "One attribute AXI ID", "ID = tag mod 16. Reads of one ID return in order, as AXI requires. Different IDs may return in any order, with beats interleaved."
    "One register", "APB accesses are serial. A register write takes effect for every hit accepted after the write completes. Hits accepted earlier may see the old or the new value."
@@ -410,7 +448,7 @@ not listed read as zero.
    "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
    "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
    "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every count of kind k. Writing 1 in a strobed byte clears the bit, but a count of kind k in the cycle the write completes leaves bit k set."
-   "0x040 + 4k", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
+   "0x040 + 4k (k = 0 to 8)", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
 
 .. csv-table:: Kinds counted by STATUS and COUNT_k
    :header: "k", "Kind"
@@ -450,8 +488,9 @@ LOD query
 At a BVH node tagged with an LOD group, the traversal unit asks which level of
 the group's clustered mesh to traverse. The answer depends only on the query
 and the group's registers, so it comes back at a fixed latency of
-``GateLatency`` cycles (``krl_pkg``), one query per clock, with no
-backpressure. ``query_ready_o`` is high from the second cycle after reset on.
+12 cycles (``GateLatency`` in ``krl_pkg``), one query per clock, with no
+backpressure. A query accepted in cycle n has its answer valid in cycle
+n + 12. ``query_ready_o`` is high from the second cycle after reset on.
 
 .. csv-table:: ``krl_query_req_t``
    :header: "Field", "Bits", "Meaning"
@@ -529,7 +568,7 @@ Group registers and the table
    :header: "Offset", "Name", "Access", "Bits", "Reset", "Description"
    :widths: 8, 18, 8, 10, 8, 48
 
-   "0x100", "GATE_ADDR", "RW", "11:8, 5:0", "0", "Table write pointer: bits 5:0 group, bits 11:8 level"
+   "0x100", "GATE_ADDR", "RW", "11:8, 5:0", "0", "Table write pointer, with the group in bits 5:0 and the level in bits 11:8"
    "0x104", "GATE_DATA", "WO", "31:0", "", "Writes e_level of the pointed group and then adds one to the level (wrapping from 15 to 0 within the group). Unstrobed bytes are taken as zero."
    "0x200 + 4g", "GROUP_BUDGET[g]", "RW", "31:0", "0", "Budget b of group g, FP32"
    "0x300 + 4g", "GROUP_LEVELS[g]", "RW", "4:0", "0", "Level count n of group g"
@@ -547,6 +586,7 @@ Latency
 =======
 
 With the descriptor cached, the hit at the head of its warp and the texture
-unit ready, the response leaves at most 40 cycles after the hit's attribute
-read completes, counting from acceptance and subtracting the read latency
-(from the AR handshake to the RLAST handshake).
+unit ready, the response handshake comes at most 40 cycles plus the read
+latency after the hit is accepted. The read latency is counted from the
+hit's AR handshake to its RLAST handshake. For example, a hit whose read
+takes 120 cycles returns at most 160 cycles after acceptance.
