@@ -480,13 +480,15 @@ exponent, and for the sum an exact zero from nonzero products. A flush of the
 product only counts with two nonzero operands, because a zero operand is also
 packed as a flush.
 
-The operators have no valid signal or reset, and at present these points are
-not qualified by one. They also count cycles that carry no transfer,
-including cycles in which operand registers that reset does not clear still
-hold their random initial values. The geometry unit testbench also reads both
-cover modules and drives a checked vector into its operators on every cycle,
-with a sum just below a power of two every 1,024 cycles to reach the carry of
-``krl_fp_sop``.
+The operators have no valid, so every operator instance gets its own cover,
+bound into the unit that owns it, and a point counts only in a cycle whose
+pack step holds one of that unit's operations. The cover takes the unit's
+valid bit for the cycle that presents the operands and delays it by the
+operator's fixed depth to the pack step, five cycles in ``krl_fp_sop`` and two
+in ``krl_fp_mul``. The geometry unit testbench also drives a checked vector
+into operators of its own on every cycle, with a sum just below a power of two
+every 1,024 cycles to reach the carry of ``krl_fp_sop``, and binds the same
+cover modules to them in ``dv/cover/krl_geom_bench_binds.sv``.
 
 Exclusions
 ----------
@@ -497,8 +499,8 @@ can, so the entry follows later edits. There are four kinds:
 
 * files with no procedural code and so no coverage points (``krl_pkg``, whose
   functions are called from continuous assignments, the ``krl_ram_1r1w``
-  wrapper, the structural ``krl_sfu``, and the simulation models of the
-  register-file macros),
+  wrapper, the structural ``krl_sfu`` and ``krl_fp_sop``, and the simulation
+  models of the register-file macros),
 * constant functions that size carry-save trees and pipelines at elaboration
   (``max_of``, ``rows_after`` and ``csa_levels``) and never run in simulation,
 * the padding arm of ``krl_lowest_set``, which only a width that is not a
@@ -509,9 +511,10 @@ can, so the entry follows later edits. There are four kinds:
 Results
 -------
 
-The figures come from ``make coverage`` over the data of ``make test`` in one
-run of ``.ci/run`` in a fresh clone. After the exclusions, 100% of 991 lines
-and 99.3% of 958 branches were covered, every file has 100% of its lines, and
+The figures come from ``make coverage`` over the part of ``make test`` that it
+reads, which is every unit testbench and every top-level test of the default
+and minimal builds, all instrumented. After the exclusions, 100% of 988 lines
+and 99.3% of 956 branches were covered, every file has 100% of its lines, and
 all 135 cover points were hit. Five files are below 100% of their branches.
 
 .. table:: Files below 100% of branches (``make coverage``)
@@ -532,12 +535,20 @@ underflow arm of ``rescale`` in ``krl_geom_pos``, both clamps of ``to_axis``
 in ``krl_major_axis``, and the -32768 arm of ``magnitude`` in
 ``krl_oct_decode``. Each is an ``if`` whose body is an early ``return``, and
 Verilator does not count such an arm. The calls did take them, because each
-function body ran more often than its ``else`` arm (3,304,704 calls of
-``magnitude`` against 3,304,696 ``else`` arms, the eight others being the
+function body ran more often than its ``else`` arm (4,763,736 calls of
+``magnitude`` against 4,763,728 ``else`` arms, the eight others being the
 -32768 codes of the ``cover`` test). We leave them in the figures rather than
 exclude reachable lines. The seventh is the saturating arm of the head-wait
 counter in ``krl_dispatch``, which only runs if the wait bound that its
 assertion checks is exceeded.
+
+``make coverage`` also lists the cover points that no top-level test hits.
+These are the three points of ``krl_fp_mul_cover``, which only the operator
+bench of the geometry unit testbench reaches (9,224 saturations, 7,211 flushes and 7,719 rounding
+carries). No product of the units themselves (F and F · q in
+``krl_geom_pos`` and the scaled dots in ``krl_curvature``) saturates, flushes
+or carries in any unit or top-level test. Every point of ``krl_fp_sop_cover``
+is hit at the top level.
 
 Formal proofs
 =============
