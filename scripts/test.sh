@@ -5,14 +5,16 @@ set -uo pipefail
 out=${1:-build/test}
 mkdir -p "$out"
 
-# Two compile jobs per build, and the units beside as many top-level builds as leave two
-# jobs per core pair. The default and minimal builds run every test, the others the latency
-# test only. Coverage counts the default and minimal builds alone, so the others are built
-# without instrumentation, which slows the compile of a top-level model severalfold.
+# The default and minimal builds run every test and are instrumented for coverage. The other
+# builds run the latency test only, without the instrumentation, which coverage does not read.
+# The top-level builds run side by side in as many lanes as leave two jobs per core pair. The
+# two instrumented builds and the units are the longest chains, so the instrumented builds come
+# first with half the cores each, and the units run two at a time from eight cores up.
 cores=$(nproc)
 lanes=$((cores / 2 - 1 > 1 ? cores / 2 - 1 : 1))
 export BUILD_JOBS=2 TEST_JOBS=2
-UNIT_JOBS=1 dv/run_units.sh "$out/unit" >"$out/units.txt" 2>&1 &
+export WIDE_JOBS=$((cores / 2 > 2 ? cores / 2 : 2))
+UNIT_JOBS=$((cores / 4 > 1 ? cores / 4 : 1)) dv/run_units.sh "$out/unit" >"$out/units.txt" 2>&1 &
 units_pid=$!
 {
   echo "default - all"
@@ -23,6 +25,7 @@ units_pid=$!
   [ "$config" = - ] && config=
   if [ "$tests" = all ]; then
     tests=
+    BUILD_JOBS=$WIDE_JOBS TEST_JOBS=$WIDE_JOBS
   else
     COVERAGE_FLAGS=
   fi
