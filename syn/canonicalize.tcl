@@ -15,3 +15,10 @@ puts [exec python3 [file dirname [info script]]/merge_modules.py $merge_input $m
 design -reset
 read_rtlil $merge_output
 hierarchy -check -top $::env(DESIGN_NAME)
+
+# Sums of products as one module
+# The terms of a sum share operands, and the flow's coarse optimization shares
+# logic only inside a module, so every krl_fp_sop takes its term and sum
+# modules back in before mapping. Layout still takes them as leaves.
+flatten {krl_fp_sop$*}
+hierarchy -check -top $::env(DESIGN_NAME)
