@@ -1,0 +1,64 @@
+# Places krl_intake's cone table register files in three columns inside the core, pin edges facing the cells
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_left [expr {double([$core xMin]) / $dbu}]
+set core_bottom [expr {double([$core yMin]) / $dbu}]
+set core_right [expr {double([$core xMax]) / $dbu}]
+set core_top [expr {double([$core yMax]) / $dbu}]
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+
+# Macros in cone row order
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    if {![regexp {gen_col\\?\[(\d+)\\?\]} [$inst getName] -> column]} {
+      error "intake_macros: unexpected macro [$inst getName]"
+    }
+    lappend macros [list $column $inst]
+  }
+}
+set macros [lsort -integer -index 0 $macros]
+set count [llength $macros]
+set master [[lindex $macros 0 1] getMaster]
+set width [expr {double([$master getWidth]) / $dbu}]
+set height [expr {double([$master getHeight]) / $dbu}]
+
+# Columns
+# The automatic placer puts the macros against the die edges, some with their
+# pins facing the edge or another macro. We keep every die edge free for the
+# 2,650 ports, stand the columns at a sixth, a half and five sixths of the
+# core width, and turn the outer columns so that their pins face the nearer
+# die edge. The buffers between a port and
+# a macro pin then sit in open rows, and no wire has to cross a macro.
+set site 0.054
+set columns 3
+set per_column [expr {($count + $columns - 1) / $columns}]
+set column_x {}
+foreach fraction {0.1667 0.5 0.8333} {
+  set x [expr {$fraction * ($core_right - $core_left) - $width / 2.0}]
+  lappend column_x [expr {$core_left + round($x / $site) * $site}]
+}
+set column_orient {R0 R0 MY}
+
+# Rows spread evenly over the core height
+# Origins sit on multiples of 2.16 um, which puts every pin on an M4 track and
+# the macro edges on standard cell row boundaries.
+set grid 2.16
+set gap [expr {($core_top - $core_bottom - $per_column * $height) / ($per_column + 1)}]
+if {$gap < 2 * $halo_y} {
+  error "intake_macros: the core is too short for $per_column macros per column"
+}
+
+set index 0
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set column [expr {$index / $per_column}]
+  set row [expr {$index % $per_column}]
+  set y [expr {$core_bottom + $gap + $row * ($height + $gap)}]
+  set y [expr {round($y / $grid) * $grid}]
+  place_macro -macro_name [$inst getName] -location [list [lindex $column_x $column] $y] \
+    -orientation [lindex $column_orient $column]
+  incr index
+}
