@@ -6,7 +6,7 @@ We check the block at two levels. The hardest units have testbenches of their
 own, with expected values from a model in the testbench. The whole block runs
 under a top-level testbench whose expected values come from one
 transaction-level reference model in float64 (``real``) arithmetic, written
-from the interface specification without reading the RTL. Every run has the
+from *Krump-LOD interface* without reading the RTL. Every run has the
 RTL's assertions on, concurrent ones in the clocked modules and deferred
 immediate ones in the two combinational pickers (``krl_lowest_set`` and
 ``krl_rr_pick``). The top-level tests and the unit testbenches of the
@@ -469,7 +469,8 @@ point that only some instances can reach is not a miss. The points are:
 Rounding outcomes
 -----------------
 
-``krl_fp_sop`` and ``krl_fp_mul`` round to nearest even, flush and saturate
+``krl_fp_sop`` (in ``krl_fp_sop_sum``) and ``krl_fp_mul`` round to nearest
+even, flush and saturate
 in one package function, ``fp32_round_pack``, and Verilator places no line or
 branch points in package functions. We count its outcomes instead with cover
 points bound onto the signals around the call (the biased exponent, the
