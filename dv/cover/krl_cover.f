@@ -7,6 +7,7 @@ dv/cover/krl_warp_lists_cover.sv
 dv/cover/krl_cone_update_cover.sv
 dv/cover/krl_lod_gate_cover.sv
 dv/cover/krl_top_cover.sv
+dv/cover/krl_cover_valid_delay.sv
 dv/cover/krl_fp_sop_cover.sv
 dv/cover/krl_fp_mul_cover.sv
 dv/cover/krl_geom_pos_fp_cover.sv

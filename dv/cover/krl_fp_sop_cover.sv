@@ -20,19 +20,17 @@ module krl_fp_sop_cover
   localparam int unsigned OperandToPack = 5;
   localparam int unsigned ProductToPack = 3;
 
-  logic [OperandToPack-1:0] valid_q;
   logic pack_valid;
 
   // The operator has no valid, so the owner's valid is delayed to the pack step.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[OperandToPack-2:0], operand_valid};
-    end
-  end
-
-  assign pack_valid = valid_q[OperandToPack-1];
+  krl_cover_valid_delay #(
+      .Depth(OperandToPack)
+  ) u_pack_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(operand_valid),
+      .valid_o(pack_valid)
+  );
 
   logic round_up, carry;
   krl_fp_exp_t exp_rounded;

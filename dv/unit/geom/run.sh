@@ -8,7 +8,8 @@ mkdir -p "$out"
 
 rtl="rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_two_diff.sv rtl/krl_fp_sop_term.sv
   rtl/krl_fp_sop_sum.sv rtl/krl_fp_sop.sv rtl/krl_fp_mul.sv
-  dv/cover/krl_fp_sop_cover.sv dv/cover/krl_fp_mul_cover.sv dv/cover/krl_geom_pos_fp_cover.sv
+  dv/cover/krl_cover_valid_delay.sv dv/cover/krl_fp_sop_cover.sv dv/cover/krl_fp_mul_cover.sv
+  dv/cover/krl_geom_pos_fp_cover.sv
   dv/cover/krl_fp_cover_binds.sv"
 features="rtl/krl_sfu_table.sv rtl/krl_sfu_lane.sv rtl/krl_oct_decode.sv rtl/krl_curvature.sv
   rtl/krl_major_axis.sv rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv rtl/krl_cone_update.sv"
