@@ -44,6 +44,31 @@ check_data() {
   return $missing
 }
 
+# Write each point of the data file $1 to $2 as a tab-separated row of type, file, line, name,
+# comment and count. A line that does not parse is reported and fails the call.
+parse_points() {
+  : >"$2"
+  awk -v rows="$2" '
+    /^# SystemC::Coverage-3$/ { next }
+    !/^C \047.*\047 [0-9]+$/ { print "coverage: unparsed line " FNR " of " FILENAME ": " $0; bad = 1; next }
+    {
+      count = $NF
+      body = substr($0, 4, length($0) - length(count) - 5)
+      delete key
+      fields = split(body, pairs, "\001")
+      for (i = 2; i <= fields; i++) {
+        split(pairs[i], pair, "\002")
+        key[pair[1]] = pair[2]
+      }
+      if (!("f" in key) || !("l" in key) || !("t" in key)) { print "coverage: point without file, line or type: " $0; bad = 1; next }
+      row = key["t"] "\t" key["f"] "\t" key["l"] "\t" key["n"] "\t" key["o"]
+      if (split(row, columns, "\t") != 5) { print "coverage: tab inside a field of line " FNR " of " FILENAME ": " $0; bad = 1; next }
+      print row "\t" count > rows
+    }
+    END { exit bad }
+  ' "$1"
+}
+
 if ! check_data >"$out/data_check.txt"; then
   head -5 "$out/data_check.txt"
   echo "coverage: running the instrumented tests"
@@ -68,7 +93,9 @@ if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log
 fi
 
 # Count per RTL file, after the exclusions
-awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f | tr '\n' ' ')" '
+parse_points "$out/merged.dat" "$out/merged_points.tsv" | tee "$out/report.txt"
+parsed=${PIPESTATUS[0]}
+awk -F '\t' -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f | tr '\n' ' ')" '
   function glob(pattern) {
     gsub(/\./, "\\.", pattern)
     gsub(/\*/, "[^/]*", pattern)
@@ -111,23 +138,12 @@ awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f
     next
   }
 
-  /^# SystemC::Coverage-3$/ { next }
-  !/^C \047.*\047 [0-9]+$/ { print "coverage: unparsed line " FNR " of the merged data: " $0; bad = 1; next }
   {
-    count = $NF
-    body = substr($0, 4, length($0) - length(count) - 5)
-    delete key
-    fields = split(body, pairs, "\001")
-    for (i = 2; i <= fields; i++) {
-      split(pairs[i], pair, "\002")
-      key[pair[1]] = pair[2]
-    }
-    if (!("f" in key) || !("l" in key) || !("t" in key)) { print "coverage: point without file, line or type: " $0; bad = 1; next }
-    file = key["f"]; line = key["l"] + 0; type = key["t"]; comment = key["o"]
+    type = $1; file = $2; line = $3 + 0; name = $4; comment = $5; count = $6
     if (excluded(file, line)) next
 
     if (type == "user") {
-      point = file ":" line ":" key["n"]
+      point = file ":" line ":" name
       cover[point] += count
       next
     }
@@ -138,7 +154,7 @@ awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f
     # A line counts when any point on it is hit. Branches are the arms of if, else, case and ?:
     line_count[file, line] += count
     if (comment != "block") {
-      arm = file SUBSEP line SUBSEP key["n"] SUBSEP comment
+      arm = file SUBSEP line SUBSEP name SUBSEP comment
       arm_count[arm] += count
       arm_file[arm] = file
     }
@@ -192,8 +208,9 @@ awk -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f
 
     if (bad || failed || never) exit 1
   }
-' "$exclusions" "$out/merged.dat" | tee "$out/report.txt"
+' "$exclusions" "$out/merged_points.tsv" | tee -a "$out/report.txt"
 status=${PIPESTATUS[0]}
+[ "$parsed" -eq 0 ] || status=1
 
 # Cover points that only the unit testbenches reach
 mapfile -t top_files < <(find "$data/tb_default/coverage" "$data/tb_min/coverage" -name '*.dat' ! -name '*__verFiles.dat')
@@ -202,20 +219,12 @@ if ! verilator_coverage --write "$out/merged_top.dat" "${top_files[@]}" >"$out/m
   echo "coverage: FAILED (verilator_coverage could not merge the top-level data)"
   exit 1
 fi
-awk '
-  /^C \047/ {
-    count = $NF
-    body = substr($0, 4, length($0) - length(count) - 5)
-    delete key
-    fields = split(body, pairs, "\001")
-    for (i = 2; i <= fields; i++) {
-      split(pairs[i], pair, "\002")
-      key[pair[1]] = pair[2]
-    }
-    if (key["t"] != "user") next
-    point = key["f"] ":" key["l"] " " key["o"]
-    if (FILENAME == ARGV[1]) top[point] += count
-    else all[point] += count
+parse_points "$out/merged_top.dat" "$out/merged_top_points.tsv" || status=1
+awk -F '\t' '
+  $1 == "user" {
+    point = $2 ":" $3 " " $5
+    if (FILENAME == ARGV[1]) top[point] += $6
+    else all[point] += $6
   }
   END {
     for (point in all) {
@@ -226,7 +235,8 @@ awk '
     }
     printf "cover points not hit at the top level: %d\n", missed
   }
-' "$out/merged_top.dat" "$out/merged.dat" | sort | tee "$out/top_level_misses.txt"
+' "$out/merged_top_points.tsv" "$out/merged_points.tsv" | sort | tee "$out/top_level_misses.txt"
+[ "${PIPESTATUS[0]}" -eq 0 ] || status=1
 
 if [ "$status" -ne 0 ]; then
   echo "coverage: FAILED (${SECONDS}s)"
