@@ -1,5 +1,8 @@
 # Extra rules for the top-level testbench build, read by make after the Verilator makefile
 
+# For Verilator 5.052. If another version names its objects otherwise, these rules silently lapse
+verilator_version := 5.052
+
 # The test sequence becomes one coroutine of some 300,000 lines, which gcc needs many minutes to
 # optimize and which takes little of the run time. Compile it without optimization. The
 # precompiled header was built for the other flags, so include the plain header instead.
