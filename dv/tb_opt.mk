@@ -1,6 +1,7 @@
 # Extra rules for the top-level testbench build, read by make after the Verilator makefile
 
-# For Verilator 5.052. If another version names its objects otherwise, these rules silently lapse
+# Written for Verilator 5.052. If another version names its objects otherwise, these rules lapse
+# and the build is only slower.
 verilator_version := 5.052
 
 # The test sequence becomes one coroutine of some 300,000 lines, which gcc needs many minutes to
