@@ -44,26 +44,40 @@ module krl_rob
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned ResultW = result_row_w(Cfg);
 
-  logic                      pick_valid;
-  logic        [  WarpW-1:0] pick_warp;
-  logic        [   TagW-1:0] pick_tag;
-  logic                      pick_enable;
+  // The lists order hits by the warp's low bits, so the lane row also keeps
+  // the warp bits above them for the response.
+  localparam int unsigned NumWarps = Cfg.num_warps;
+  localparam int unsigned WarpIdxW = NumWarps > 1 ? $clog2(NumWarps) : 1;
+  localparam int unsigned WarpHighW = WarpW - WarpIdxW;
+  localparam int unsigned LaneRowW = LaneW + WarpHighW;
 
-  logic                      read_valid_q;
-  logic        [  WarpW-1:0] read_warp_q;
-  logic        [   TagW-1:0] read_tag_q;
-  logic        [ResultW-1:0] result_rd;
-  logic                      bypass_q;
-  logic        [ResultW-1:0] res_row;
-  logic        [ResultW-1:0] res_hold_q;
-  logic        [  LaneW-1:0] lane_rd;
-  krl_result_t               result;
-  hit_rsp_t                  rsp_in;
+  logic                       pick_valid;
+  logic        [   WarpW-1:0] pick_warp;
+  logic        [    TagW-1:0] pick_tag;
+  logic                       pick_enable;
 
-  logic        [CreditW-1:0] used_q;
-  logic                      queue_full;
-  logic                      queue_empty;
-  logic                      pop;
+  logic                       read_valid_q;
+  logic        [    TagW-1:0] read_tag_q;
+  logic        [ ResultW-1:0] result_rd;
+  logic                       bypass_q;
+  logic        [ ResultW-1:0] res_row;
+  logic        [ ResultW-1:0] res_hold_q;
+  logic        [   LaneW-1:0] lane_rd;
+  logic        [LaneRowW-1:0] lane_row;
+  logic        [LaneRowW-1:0] lane_row_rd;
+  logic        [   WarpW-1:0] rsp_warp;
+  krl_result_t                result;
+  hit_rsp_t                   rsp_in;
+
+  logic        [ CreditW-1:0] used_q;
+  logic                       queue_full;
+  logic                       queue_empty;
+  logic                       pop;
+
+  // A build with fewer warps reads only the list index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [   WarpW-1:0] read_warp_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   krl_warp_lists #(
       .Cfg(Cfg)
@@ -105,17 +119,28 @@ module krl_rob
 
   krl_ram_1r1w #(
       .Depth(NumTags),
-      .Width(LaneW)
+      .Width(LaneRowW)
   ) u_lane_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_en_i  (append_valid_i),
       .wr_addr_i(append_tag_i),
-      .wr_data_i(append_lane_i),
+      .wr_data_i(lane_row),
       .rd_en_i  (pick_valid),
       .rd_addr_i(pick_tag),
-      .rd_data_o(lane_rd)
+      .rd_data_o(lane_row_rd)
   );
+
+  assign lane_rd = lane_row_rd[LaneW-1:0];
+
+  // Warp of the response
+  if (WarpHighW == 0) begin : gen_warp_listed
+    assign lane_row = append_lane_i;
+    assign rsp_warp = read_warp_q;
+  end else begin : gen_warp_split
+    assign lane_row = {append_warp_i[WarpW-1:WarpIdxW], append_lane_i};
+    assign rsp_warp = {lane_row_rd[LaneRowW-1:LaneW], read_warp_q[WarpIdxW-1:0]};
+  end
 
   // Read stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,7 +184,7 @@ module krl_rob
 
   always_comb begin
     rsp_in           = '0;
-    rsp_in.warp      = read_warp_q;
+    rsp_in.warp      = rsp_warp;
     rsp_in.lane      = lane_rd;
     rsp_in.status    = result.status;
     rsp_in.lod       = result.lod;

@@ -1,12 +1,12 @@
 // Per-warp tag lists and the retire pick
 //
-// Every warp keeps its two oldest tags (head and second) in flops with their
-// done flags, and the rest of its list hangs off a per-tag next pointer. Each
-// clock we pick, round-robin, one warp whose head is done or gets its result
-// in this cycle, and move its second up to head. The warp's new second is
-// looked up from the next pointers in the following cycle, and a pick of the
-// same warp in that cycle takes the looked-up tag directly, so one warp can
-// retire every clock.
+// A list serves the warps that share the low log2(num_warps) warp bits. It
+// keeps its two oldest tags (head and second) in flops with their done flags,
+// and the rest hangs off a per-tag next pointer. Each clock we pick, round-robin,
+// one list whose head is done or gets its result in this cycle, and move its
+// second up to head. The new second is looked up from the next pointers a cycle
+// later, and a pick of the same list then takes the looked-up tag directly, so
+// one list can retire every clock.
 module krl_warp_lists
   import krl_pkg::*;
 #(
@@ -23,7 +23,10 @@ module krl_warp_lists
     // Append at the tail
     input logic             append_valid_i,
     input logic [ TagW-1:0] append_tag_i,
+    // A build with fewer warps selects the list by the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [WarpW-1:0] append_warp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Result written
     input logic            res_valid_i,
@@ -112,7 +115,7 @@ module krl_warp_lists
     for (int unsigned w = 0; w < NumWarps; w++) begin
       logic pending;
       pending = refill_valid_q && refill_warp_q == WarpIdxW'(w);
-      append_hit[w] = append_valid_i && append_warp_i == WarpW'(w);
+      append_hit[w] = append_valid_i && append_warp_i[WarpIdxW-1:0] == WarpIdxW'(w);
       res_hit_head[w] = res_valid_i && busy_q[w] && res_tag_i == head_q[w];
       res_hit_second[w] = res_valid_i && second_valid_q[w] && res_tag_i == second_q[w];
       if (pending) begin
@@ -301,9 +304,6 @@ module krl_warp_lists
   append_free_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     append_valid_i |-> !listed_q[append_tag_i]);
-  append_warp_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    append_valid_i |-> 32'(append_warp_i) < NumWarps);
   res_listed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_i |-> listed_q[res_tag_i] && !done_q[res_tag_i]);
@@ -313,6 +313,20 @@ module krl_warp_lists
       (done_q[pick_tag_o] || (res_valid_i && res_tag_i == pick_tag_o)));
   grant_onehot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  // One list per append
+  logic [NumWarps-1:0] append_expected;
+
+  assign append_expected = append_valid_i ? NumWarps'(1) << append_warp_i[WarpIdxW-1:0] : '0;
+
+  append_one_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) append_hit == append_expected);
+  append_onto_tail_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    append_valid_i && append_busy |-> listed_q[append_tail] && !linked_q[append_tail]);
+  append_busy_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    append_valid_i |-> append_busy == |(append_hit & busy_q));
 
   for (genvar w = 0; w < NumWarps; w++) begin : gen_warp_checks
     logic pending;
