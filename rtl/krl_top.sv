@@ -99,6 +99,12 @@ module krl_top
   localparam int unsigned NumLanes = sfu_num_lanes(Cfg);
   localparam int unsigned GateLane = PosLanes + AttrLanes;
 
+  // The warp lists take the low bits of the warp field as their index.
+  if (Cfg.num_warps < 2 || Cfg.num_warps > 2 ** WarpW ||
+      (Cfg.num_warps & (Cfg.num_warps - 1)) != 0) begin : gen_bad_num_warps
+    $error("krl_top: num_warps must be a power of two from 2 to 32");
+  end
+
   // Two-clock phase
   logic phase_q;
 
