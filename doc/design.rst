@@ -264,11 +264,16 @@ The cone update applies the status priority, forms the λ sum in fixed point
 with two extra fraction bits so that the halves and the quarter stay exact,
 applies the n·d clamp, rounds to s5.8 and clamps. It takes three cycles.
 
-The reorder buffer keeps each warp's hits as a linked list of tags. Each warp
-holds its head and second tag in flops with their done flags, and one warp can
-retire every clock. The round-robin pick over the 32 warps also takes a head
-whose result is written in the same cycle. The RAM still returns the old row
-then, so the written result is kept in a register and used in its place. A
+The reorder buffer keeps the hits of each ordering domain as a linked list of
+tags. A list is selected by the low log2(``num_warps``) bits of the warp, and
+the append, the tail, the busy flag and the head all use the same bits, so a
+hit of any warp joins exactly one list. In the default build there are 32
+lists, one per warp. A build with fewer warps also stores the warp bits above
+the list index in the lane row, which gives the response its full warp. Each
+list holds its head and second tag in flops with their done flags, and one
+list can retire every clock. The round-robin pick over the lists also takes a
+head whose result is written in the same cycle. The RAM still returns the old
+row then, so the written result is kept in a register and used in its place. A
 result for a warp head reaches the response port in two cycles. The retire
 pick reads the result and lane rows, and the tag goes back to the intake from
 a flop in the next cycle, as the response enters the output queue. This keeps

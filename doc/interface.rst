@@ -122,7 +122,7 @@ field names. All sizes come from the configuration struct ``krl_cfg_t``
    :widths: 22, 10, 68
 
    "``num_tags``", "128", "Tags, one per hit between acceptance and the output queue"
-   "``num_warps``", "32", "Warps (per-warp ordering domains)"
+   "``num_warps``", "32", "Ordering domains, a power of two from 2 to 32"
    "``num_attr_ids``", "16", "AXI IDs on the attribute port"
    "``num_desc_entries``", "64", "Descriptor cache entries (also the descriptor port's ID count)"
    "``num_groups``", "64", "LOD groups"
@@ -135,6 +135,15 @@ Each switch removes its logic and its special-function lanes when it is
 clear. A build is selected with the ``KRL_CFG`` define of ``krl_top``, for
 example ``krl_cfg_features(0, 0, 0)`` for the minimal build. The default has
 every feature.
+
+Elaboration of ``krl_top`` stops with an error unless ``num_warps`` is a power
+of two from 2 to 32. A hit's ordering domain is the low log2(``num_warps``)
+bits of its warp, so in the default build every warp is its own domain. Every
+value of the 5-bit ``warp`` field is accepted in every build. In a build with
+fewer warps, the hits of one domain are returned in the order they were
+accepted, which keeps the order within every warp, and the response still
+carries the request's full warp. For example, with 4 warps the warps 1, 5, 9
+and so on up to 29 share one domain.
 
 Number formats
 ==============
@@ -163,7 +172,7 @@ low while no tag is free or while the descriptor cache cannot take a lookup.
    :header: "Field", "Bits", "Meaning"
    :widths: 14, 8, 78
 
-   "``warp``", "5", "Warp, the ordering domain of the response"
+   "``warp``", "5", "Warp, whose low bits select the ordering domain of the response"
    "``lane``", "5", "Lane, returned unchanged"
    "``secondary``", "1", "The ray spawns a secondary ray, so the outgoing cone is returned"
    "``tex_id``", "16", "Texture whose descriptor is looked up"
@@ -391,8 +400,8 @@ Ordering and shared resources
    :header: "Requests meeting on", "Outcome"
    :widths: 28, 72
 
-   "One warp", "Responses leave in the order the hits were accepted."
-   "Different warps", "Order is free."
+   "One ordering domain", "Responses leave in the order the hits were accepted."
+   "Different ordering domains", "Order is free."
    "One tag", "Not visible at the ports. A tag is reused only after its response has entered the reorder buffer's output queue."
    "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them. A failed fill is not kept. The hits waiting on it get ``KrlStErrDesc``, and a later lookup of the texture starts a new fill."
    "One descriptor cache entry", "An entry is never refilled while any hit is waiting on it or will still read it."
