@@ -22,24 +22,32 @@ files=(
   "dv/unit/rob/tb_krl_rob.sv"
 )
 
-if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
-  --x-assign unique --x-initial unique --Mdir "$out/obj" -o sim --top-module tb_krl_rob \
-  "${files[@]}" >"$out/build.log" 2>&1; then
-  tail -40 "$out/build.log"
-  echo "FAIL build"
-  exit 1
-fi
+# The default build, and a 4-warp build driven with warps over the whole field
+builds="warps32:32 warps4:4"
 
 status=0
-for seed in $seeds; do
-  log="$out/seed$seed.log"
-  if timeout 600 "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$out/seed$seed.dat" >"$log" 2>&1 &&
-    grep -q '^PASS$' "$log"; then
-    echo "PASS rob seed $seed"
-  else
-    echo "FAIL rob seed $seed: $(grep -m1 -E '%Error|FAIL' "$log" || echo 'no verdict')"
+for build in $builds; do
+  name=${build%%:*}
+  warps=${build##*:}
+  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+    --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_rob \
+    -GWarps="$warps" "${files[@]}" >"$out/$name.build.log" 2>&1; then
+    tail -40 "$out/$name.build.log"
+    echo "FAIL build ($name)"
     status=1
+    continue
   fi
+
+  for seed in $seeds; do
+    log="$out/$name.seed$seed.log"
+    if timeout 600 "$out/$name/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$out/$name.seed$seed.dat" >"$log" 2>&1 &&
+      grep -q '^PASS$' "$log"; then
+      echo "PASS rob $name seed $seed"
+    else
+      echo "FAIL rob $name seed $seed: $(grep -m1 -E '%Error|FAIL' "$log" || echo 'no verdict')"
+      status=1
+    fi
+  done
 done
 exit $status

@@ -1,10 +1,22 @@
 // Reorder buffer unit testbench, standing in for the intake and the cone update
-module tb_krl_rob;
+module tb_krl_rob
   import krl_pkg::*;
+#(
+    parameter int unsigned Warps = KrlCfgDefault.num_warps
+);
 
-  localparam krl_cfg_t Cfg = KrlCfgDefault;
+  function automatic krl_cfg_t with_warps(krl_cfg_t base, int unsigned warps);
+    krl_cfg_t cfg;
+    cfg = base;
+    cfg.num_warps = warps;
+    return cfg;
+  endfunction
+
+  localparam krl_cfg_t Cfg = with_warps(KrlCfgDefault, Warps);
   localparam int unsigned NumTags = Cfg.num_tags;
+  // Ordering domains, one per warp list, and the warps the request field can name
   localparam int unsigned NumWarps = Cfg.num_warps;
+  localparam int unsigned AllWarps = 2 ** WarpW;
   localparam int unsigned NumLanes = 2 ** LaneW;
   localparam int unsigned TagW = tag_w(Cfg);
   localparam longint ResultGap = 2;
@@ -78,7 +90,7 @@ module tb_krl_rob;
     else reset_edges <= 0;
   end
 
-  // Model state
+  // Model state, queued by ordering domain
   Hit           rsp_queue         [NumWarps] [$];
   Hit           free_queue        [NumWarps] [$];
   Hit           owner             [ NumTags];
@@ -117,11 +129,23 @@ module tb_krl_rob;
   int unsigned  dropped;
   bit           release_now;
   int unsigned  probe_warp;
+  int unsigned  probe_list;
   bit           probe_on;
 
   function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // A hit's ordering domain is the low bits of its warp
+  function automatic int unsigned domain(int unsigned warp);
+    return warp % NumWarps;
+  endfunction
+
+  // A random warp of the given domain, over the whole warp field
+  function automatic int unsigned alias_warp(int unsigned d);
+    if (NumWarps == AllWarps) return d;
+    return d + NumWarps * $urandom_range(AllWarps / NumWarps - 1);
   endfunction
 
   function automatic krl_result_t random_result();
@@ -172,13 +196,18 @@ module tb_krl_rob;
     if (rsp_valid && rsp_ready) begin
       Hit h;
       int unsigned w;
+      int unsigned d;
       w = int'(rsp.warp);
+      d = domain(w);
       responses++;
       transfer_cycles.push_back(cycle);
-      if (w >= NumWarps || rsp_queue[w].size() == 0) begin
+      if (rsp_queue[d].size() == 0) begin
         fail($sformatf("response for warp %0d with nothing outstanding", w));
       end else begin
-        h = rsp_queue[w].pop_front();
+        h = rsp_queue[d].pop_front();
+        if (w != h.warp) begin
+          fail($sformatf("tag %0d of warp %0d returned as warp %0d", h.tag, h.warp, w));
+        end
         if (!h.done) fail($sformatf("warp %0d tag %0d returned before its result", w, h.tag));
         if (!h.freed) fail($sformatf("warp %0d tag %0d returned before its free", w, h.tag));
         if (int'(rsp.lane) != h.lane) begin
@@ -203,14 +232,14 @@ module tb_krl_rob;
       fail($sformatf("free of tag %0d that is not in use", free_tag));
       return -1;
     end
-    if (free_queue[h.warp].size() == 0 || free_queue[h.warp][0] != h) begin
+    if (free_queue[domain(h.warp)].size() == 0 || free_queue[domain(h.warp)][0] != h) begin
       fail($sformatf("tag %0d of warp %0d freed out of order", free_tag, h.warp));
       return -1;
     end
     if (!h.done || cycle <= h.done_cycle) begin
       fail($sformatf("tag %0d freed before its result", free_tag));
     end
-    void'(free_queue[h.warp].pop_front());
+    void'(free_queue[domain(h.warp)].pop_front());
     h.freed = 1'b1;
     owner[free_tag] = null;
     return int'(free_tag);
@@ -254,17 +283,17 @@ module tb_krl_rob;
       go   = 1'b1;
       lane = $urandom_range(NumLanes - 1);
       case (mode)
-        ModeFewWarps: w = $urandom_range(1);
+        ModeFewWarps: w = alias_warp($urandom_range(1));
         ModeBursts: begin
           w = burst_warp;
           lane = burst_lane;
           burst_lane++;
           if (burst_lane == NumLanes) begin
             burst_lane = 0;
-            burst_warp = $urandom_range(NumWarps - 1);
+            burst_warp = $urandom_range(AllWarps - 1);
           end
         end
-        default: w = $urandom_range(NumWarps - 1);
+        default: w = $urandom_range(AllWarps - 1);
       endcase
     end
     if (!go) return;
@@ -278,8 +307,8 @@ module tb_krl_rob;
     h.freed = 1'b0;
     h.ready_cycle = cycle + 1 + longint'($urandom_range(delay_max));
     owner[h.tag] = h;
-    rsp_queue[w].push_back(h);
-    free_queue[w].push_back(h);
+    rsp_queue[domain(w)].push_back(h);
+    free_queue[domain(w)].push_back(h);
     waiting.push_back(h);
     append_valid = 1'b1;
     append_tag   = TagW'(h.tag);
@@ -343,7 +372,7 @@ module tb_krl_rob;
     check_outputs();
     freed = check_free();
     if (probe_on && want_append && want_warp == probe_warp &&
-        dut.u_lists.grant[probe_warp] && !dut.u_lists.second_valid[probe_warp]) begin
+        dut.u_lists.grant[probe_list] && !dut.u_lists.second_valid[probe_list]) begin
       same_cycle_hits++;
     end
     drive_append();
@@ -435,7 +464,7 @@ module tb_krl_rob;
     ready_level = 1'b1;
     for (int unsigned k = 0; k < 4; k++) begin
       append_now(k + 3, k);
-      h = rsp_queue[k+3][$];
+      h = rsp_queue[domain(k+3)][$];
       run(4);
       result_now(h.tag);
       res_at = last_result_drive;
@@ -462,17 +491,18 @@ module tb_krl_rob;
     for (int unsigned length = 1; length <= 3; length++) begin
       for (int unsigned offset = 0; offset <= 6; offset++) begin
         probe_warp = 7 + length;
+        probe_list = domain(probe_warp);
         tags.delete();
         for (int unsigned i = 0; i < length; i++) begin
           append_now(probe_warp, i);
-          tags.push_back(rsp_queue[probe_warp][$]);
+          tags.push_back(rsp_queue[probe_list][$]);
         end
         run(2);
         for (int i = int'(length) - 1; i >= 0; i--) result_now(tags[i].tag);
         run(offset);
         append_now(probe_warp, 31);
         run(3);
-        result_now(rsp_queue[probe_warp][$].tag);
+        result_now(rsp_queue[probe_list][$].tag);
         drain();
       end
     end
@@ -490,7 +520,7 @@ module tb_krl_rob;
     hold_ready  = 1'b1;
     ready_level = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
-      append_now(one_warp ? 21 : $urandom_range(NumWarps - 1), i % NumLanes);
+      append_now(one_warp ? 21 : $urandom_range(AllWarps - 1), i % NumLanes);
     end
     while (waiting.size() != 0) begin
       result_now(waiting[$urandom_range(waiting.size()-1)].tag);
@@ -521,6 +551,31 @@ module tb_krl_rob;
     hold_ready = 1'b0;
   endtask
 
+  // Warps that share a list
+  // A hit of another warp of the same domain is appended between hits of warp
+  // 1, and the results come back out of order, so it must retire between its
+  // neighbours.
+  task automatic test_alias();
+    Hit tags[$];
+    int unsigned warps[4];
+    int unsigned order[4];
+    hold_ready = 1'b1;
+    ready_level = 1'b1;
+    warps = '{1, 1, 1 + NumWarps, 1};
+    order = '{2, 1, 3, 0};
+    for (int unsigned first = 0; first < 4; first++) begin
+      tags.delete();
+      for (int unsigned i = 0; i < 4; i++) begin
+        append_now(warps[i], i);
+        tags.push_back(rsp_queue[domain(warps[i])][$]);
+        run(2);
+      end
+      for (int unsigned i = 0; i < 4; i++) result_now(tags[order[(first+i)%4]].tag);
+      drain();
+    end
+    hold_ready = 1'b0;
+  endtask
+
   // Random traffic in one mode
   task automatic test_random(mode_e m, int unsigned cycles, int unsigned app, int unsigned ready,
                              int unsigned delay);
@@ -531,7 +586,7 @@ module tb_krl_rob;
     append_percent = app;
     ready_percent = ready;
     delay_max = delay;
-    burst_warp = $urandom_range(NumWarps - 1);
+    burst_warp = $urandom_range(AllWarps - 1);
     burst_lane = 0;
     start = cycle;
     base = responses;
@@ -557,7 +612,7 @@ module tb_krl_rob;
     mode = ModeIdle;
     append_now(4, 9);
     run(2);
-    result_now(rsp_queue[4][$].tag);
+    result_now(rsp_queue[domain(4)][$].tag);
     drain();
     mode = ModeSpread;
     run(300);
@@ -603,7 +658,9 @@ module tb_krl_rob;
     run(3);
     release_now = 1'b1;
 
+    $display("%0d warp lists, warps 0 to %0d", NumWarps, AllWarps - 1);
     test_latency();
+    if (NumWarps < AllWarps) test_alias();
     test_same_cycle();
     test_throughput(1'b1, NumLanes);
     test_throughput(1'b0, 100);
