@@ -22,6 +22,9 @@ module krl_rob_formal
   // because the tags, the read stage and the output queue hold at most NumTags + 4.
   localparam int unsigned SeqW = 4;
   localparam int unsigned WarpIdxW = $clog2(NumWarps);
+  // The lane row also keeps the warp bits above the list index, all zero here
+  // because the appended warps are below NumWarps
+  localparam int unsigned LaneRowW = LaneW + WarpW - WarpIdxW;
   localparam int unsigned NumSeq = 2 ** SeqW;
   // Cycles a finished oldest hit of a warp waits for its response while the texture unit is ready
   localparam int unsigned RetireWaitMax = NumWarps + 1;
@@ -279,11 +282,11 @@ module krl_rob_formal
   assert property (@(posedge clk_i) !rst_ni || !u_dut.read_valid_q ||
     (32'(u_dut.read_warp_q) < NumWarps && finished_q[read_tag] &&
      tag_warp_q[read_tag] == read_warp && tag_seq_q[read_tag] == picked_q[read_warp] - 1'b1 &&
-     u_dut.lane_rd == LaneW'(tag_seq_q[read_tag]) &&
+     u_dut.lane_row_rd == LaneRowW'(LaneW'(tag_seq_q[read_tag])) &&
      read_result.lod == LodW'({read_warp, tag_seq_q[read_tag]})));
 
-  logic [  LaneW-1:0] lane_row  [NumTags];
-  logic [ResultW-1:0] result_row[NumTags];
+  logic [LaneRowW-1:0] lane_row  [NumTags];
+  logic [ ResultW-1:0] result_row[NumTags];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
