@@ -139,8 +139,8 @@ The record-done event feeds the pick directly, because it is normally the last
 of the three, so a tag whose RLAST arrives while the dispatcher is idle leaves
 one or two cycles later.
 
-The age order is kept by a queue of head tags, one entry per warp, since a
-warp has at most one head and a ready head stays ready until it is dispatched.
+The age order is kept by a queue of head tags, one entry per warp list,
+since a list has at most one head and a ready head stays ready until it is dispatched.
 Each cycle the two new ready heads with the lowest and highest tag enter the
 queue, and the pick takes the queue's front. When the queue is empty the pick
 takes the lowest new head directly, so an idle dispatcher loses no cycle to

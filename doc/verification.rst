@@ -395,7 +395,9 @@ Unit testbenches
        under backpressure, tag frees in warp order and after the result, the
        head hint, one response per clock, two cycles from a head's result to
        its response, the same-cycle append and retire case, and a reset under
-       traffic with an append in the first cycle after it.
+       traffic with an append in the first cycle after it. A second build with
+       4 warps draws warps over the whole field, so hits whose warps share the
+       low two bits keep their joint order and return with their full warp.
    * - ``regs``
      - Random APB traffic against a register model in the minimal build, with
        every output compared in every cycle, the status bits and counters fed
