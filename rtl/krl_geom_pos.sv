@@ -3,8 +3,9 @@
 // We take the edges as exact high and low pairs, form each cross-product
 // component from the exact partial products with one rounding, then c.c, c.d,
 // d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
-// lanes. The curvature build adds q1, q2 and 2 * w_hit / D through a third
-// lane, and the anisotropic build adds the barycentric weights of the
+// lanes. The direction is first scaled by a power of two, which no result
+// depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
+// third lane, and the anisotropic build adds the barycentric weights of the
 // projected direction. Hits arrive on even cycles, so every operator serves one
 // operation on each phase and the phase has a fixed latency with no stall.
 module krl_geom_pos
@@ -124,12 +125,18 @@ module krl_geom_pos
 
   // Context and direction lines
   ctx_t [CtxSlot:0] ctx_q;
+  fp32_t [NumAxes-1:0] dir_scaled;
   fp32_t [DirLast:0][NumAxes-1:0] dir_q;
+
+  krl_dir_scale u_dir_scale (
+      .dir_i(in_q.dir),
+      .dir_o(dir_scaled)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
       ctx_q <= {ctx_q[CtxSlot-1:0], ctx_t'{tag: tag_q, gamma: in_q.gamma}};
-      dir_q <= {dir_q[DirLast-1:0], in_q.dir};
+      dir_q <= {dir_q[DirLast-1:0], dir_scaled};
     end
   end
 
