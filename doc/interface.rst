@@ -267,7 +267,11 @@ Let L be log2, with L(0) = −∞. From the request and the record we form
 * e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so \|c\| is twice the world area,
 * cc = c·c, cd = c·d and dd = d·d, so \|n·d\| = \|cd\| / sqrt(cc·dd). These are
   FP32 values, so a world area whose cc falls below the FP32 normal range
-  (2^-126) counts as zero, which is far below the accuracy range,
+  (2^-126) counts as zero, which is far below the accuracy range. Before cd
+  and dd are formed, d is scaled by a power of two so that its largest
+  component lies in [1, 2). No result depends on the scale of d, and without
+  it dd would leave the FP32 range for \|d\| below 2^-63 or above 2^64. A
+  component more than 126 binades below the largest then counts as zero,
 * du1 = u1 − u0, dv1 = v1 − v0, du2 = u2 − u0, dv2 = v2 − v0 and
   A_uv = du1·dv2 − du2·dv1, twice the texel area in normalized coordinates,
 * W and H from the descriptor.
