@@ -80,9 +80,11 @@ Units
    * - ``krl_desc_cache``
      - 64-entry fully associative descriptor cache with its own read master.
    * - ``krl_geom_pos``, ``krl_geom_attr``
-     - The two geometry phases, built from the FP32 operators. The attribute
-       phase holds the curvature term (``krl_curvature``, with
-       ``krl_oct_decode``) and the major axis (``krl_major_axis``).
+     - The two geometry phases, built from the FP32 operators. The position
+       phase first scales the direction by a power of two
+       (``krl_dir_scale``). The attribute phase holds the curvature term
+       (``krl_curvature``, with ``krl_oct_decode``) and the major axis
+       (``krl_major_axis``).
    * - ``krl_sfu``
      - log2, reciprocal and reciprocal square root lanes (``krl_sfu_lane``)
        with a fixed latency.
@@ -208,7 +210,9 @@ one ``krl_fp_sop_sum``:
   into the exact product, aligns every product under the largest in a window
   of 48 to 96 bits, compresses them in carry-save form, adds, normalizes and
   rounds once to nearest even. Bits that fall below the window are kept as a
-  sticky bit.
+  sticky bit. When the products inside the window cancel exactly, the sum
+  returns zero even if a product lay wholly below the window, so the single
+  rounding holds only while the result is not lost to such a cancellation.
 
 We split the operator this way because the sets of 8 to 11 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The

@@ -5,7 +5,9 @@
 // form, and the sum is normalized and rounded once to nearest even. Bits that
 // fall below the window are kept as a sticky bit, so the result is correctly
 // rounded whenever at most one term loses bits; otherwise it is off by at most
-// NumTerms window units before rounding. With PowerOfTwoB set, every b must be a
+// NumTerms window units before rounding. The exception is a window sum that
+// cancels exactly, which returns zero even when a product lay below the
+// window. With PowerOfTwoB set, every b must be a
 // power of two, and its fraction is taken as zero so that no multiplier is built.
 module krl_fp_sop
   import krl_pkg::*;
