@@ -81,8 +81,7 @@ Units
      - 64-entry fully associative descriptor cache with its own read master.
    * - ``krl_geom_pos``, ``krl_geom_attr``
      - The two geometry phases, built from the FP32 operators. The position
-       phase first scales the direction by a power of two
-       (``krl_dir_scale``). The attribute phase holds the curvature term
+       phase first scales the direction by a power of two. The attribute phase holds the curvature term
        (``krl_curvature``, with ``krl_oct_decode``) and the major axis
        (``krl_major_axis``).
    * - ``krl_sfu``

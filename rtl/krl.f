@@ -18,7 +18,6 @@ rtl/krl_fp_sop_term.sv
 rtl/krl_fp_sop_sum.sv
 rtl/krl_fp_sop.sv
 rtl/krl_fp_mul.sv
-rtl/krl_dir_scale.sv
 rtl/krl_geom_pos.sv
 rtl/krl_oct_decode.sv
 rtl/krl_curvature.sv

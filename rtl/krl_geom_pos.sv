@@ -125,18 +125,12 @@ module krl_geom_pos
 
   // Context and direction lines
   ctx_t [CtxSlot:0] ctx_q;
-  fp32_t [NumAxes-1:0] dir_scaled;
   fp32_t [DirLast:0][NumAxes-1:0] dir_q;
-
-  krl_dir_scale u_dir_scale (
-      .dir_i(in_q.dir),
-      .dir_o(dir_scaled)
-  );
 
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
       ctx_q <= {ctx_q[CtxSlot-1:0], ctx_t'{tag: tag_q, gamma: in_q.gamma}};
-      dir_q <= {dir_q[DirLast-1:0], dir_scaled};
+      dir_q <= {dir_q[DirLast-1:0], fp32_dir_scale(in_q.dir)};
     end
   end
 

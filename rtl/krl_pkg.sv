@@ -136,6 +136,33 @@ package krl_pkg;
     return {sign, exp_rounded[Fp32ExpW-1:0], mant_rounded[Fp32FracW-1:0]};
   endfunction
 
+  // Direction scaled by a power of two
+  // Every use of the ray direction is homogeneous in it, so we scale it until its largest
+  // component lies in [1, 2). Without this, d.d leaves the FP32 range for |d| below 2^-63 or
+  // above 2^64. A component more than 126 binades below the largest becomes a zero of its sign.
+  function automatic fp32_t [2:0] fp32_dir_scale(fp32_t [2:0] dir);
+    localparam logic [Fp32ExpW-1:0] ExpOne = Fp32ExpW'(Fp32Bias);
+    logic  [Fp32ExpW-1:0] exp_max;
+    logic  [Fp32ExpW-1:0] below;
+    fp32_t [         2:0] scaled;
+    exp_max = '0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (dir[k][Fp32FracW+:Fp32ExpW] > exp_max) begin
+        exp_max = dir[k][Fp32FracW+:Fp32ExpW];
+      end
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      below = exp_max - dir[k][Fp32FracW+:Fp32ExpW];
+      scaled[k] = dir[k];
+      if (dir[k][Fp32FracW+:Fp32ExpW] == '0 || below >= ExpOne) begin
+        scaled[k] = {dir[k][Fp32W-1], {(Fp32W - 1) {1'b0}}};
+      end else begin
+        scaled[k][Fp32FracW+:Fp32ExpW] = ExpOne - below;
+      end
+    end
+    return scaled;
+  endfunction
+
   typedef logic signed [LogW-1:0] krl_log_t;
   typedef logic signed [LodW-1:0] krl_lod_t;
 

@@ -21,6 +21,18 @@ package krl_geom_ref_pkg;
   endfunction
 
   // hi + lo rounded once to FP32, nearest even, tiny results flushed keeping the sign
+  // Direction scaled by a power of two so that its largest component lies in [1, 2); a
+  // component more than 126 binades below the largest counts as zero
+  function automatic real dir_scaled(logic [2:0][31:0] dir, int axis);
+    int exp_max;
+    exp_max = 0;
+    for (int k = 0; k < 3; k++) begin
+      if (int'(dir[k][30:23]) > exp_max) exp_max = int'(dir[k][30:23]);
+    end
+    if (dir[axis][30:23] == 0 || exp_max - int'(dir[axis][30:23]) > 126) return 0.0;
+    return fp_to_real(dir[axis]) * $pow(2.0, 127 - exp_max);
+  endfunction
+
   function automatic logic [31:0] dd_to_fp(dd_t x);
     logic [63:0] bits;
     logic sign, guard, rest, up;

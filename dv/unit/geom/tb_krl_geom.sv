@@ -525,6 +525,7 @@ module tb_krl_geom;
     logic [2:0][31:0] c_got;
     logic [31:0] dd_got, cd_got, cc_got, whit_got;
     real err, dir_len, c_len, nd, tol;
+    real dir[3];
     c_got = cross_seen.pop_front();
     dd_got = dd_seen.pop_front();
     cd_got = cd_seen.pop_front();
@@ -555,12 +556,13 @@ module tb_krl_geom;
     dd = dd_of(0.0);
     cc_dut = dd_of(0.0);
     cd_dut = dd_of(0.0);
+    for (int k = 0; k < 3; k++) dir[k] = dir_scaled(item.in.dir, k);
     for (int k = 0; k < 3; k++) begin
       cc = dd_add(cc, dd_mul(c[k], c[k]));
-      cd = dd_add(cd, dd_mul(c[k], dd_of(fp_to_real(item.in.dir[k]))));
-      dd = dd_add(dd, two_prod(fp_to_real(item.in.dir[k]), fp_to_real(item.in.dir[k])));
+      cd = dd_add(cd, dd_mul(c[k], dd_of(dir[k])));
+      dd = dd_add(dd, two_prod(dir[k], dir[k]));
       cc_dut = dd_add(cc_dut, two_prod(fp_to_real(c_got[k]), fp_to_real(c_got[k])));
-      cd_dut = dd_add(cd_dut, two_prod(fp_to_real(c_got[k]), fp_to_real(item.in.dir[k])));
+      cd_dut = dd_add(cd_dut, two_prod(fp_to_real(c_got[k]), dir[k]));
     end
     c_len = $sqrt(cc.hi);
     dir_len = $sqrt(dd.hi);
