@@ -3,8 +3,9 @@
 // We take the edges as exact high and low pairs, form each cross-product
 // component from the exact partial products with one rounding, then c.c, c.d,
 // d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
-// lanes. The curvature build adds q1, q2 and 2 * w_hit / D through a third
-// lane, and the anisotropic build adds the barycentric weights of the
+// lanes. The direction is first scaled by a power of two, which no result
+// depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
+// third lane, and the anisotropic build adds the barycentric weights of the
 // projected direction. Hits arrive on even cycles, so every operator serves one
 // operation on each phase and the phase has a fixed latency with no stall.
 module krl_geom_pos
@@ -129,7 +130,7 @@ module krl_geom_pos
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
       ctx_q <= {ctx_q[CtxSlot-1:0], ctx_t'{tag: tag_q, gamma: in_q.gamma}};
-      dir_q <= {dir_q[DirLast-1:0], in_q.dir};
+      dir_q <= {dir_q[DirLast-1:0], fp32_dir_scale(in_q.dir)};
     end
   end
 
