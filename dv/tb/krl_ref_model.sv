@@ -117,6 +117,19 @@ class krl_ref_model;
     return real'(code_of(value)) / 256.0;
   endfunction
 
+  // Components of d that survive the block's scaling of d into [1, 2). A component more than
+  // 126 binades below the largest one lands below the FP32 normal range there and counts as zero.
+  static function automatic bit [2:0] direction_kept(fp32_t [2:0] dir);
+    bit [2:0] kept;
+    int largest;
+    largest = 0;
+    for (int axis = 0; axis < 3; axis++)
+    if (int'(dir[axis][30:23]) > largest) largest = int'(dir[axis][30:23]);
+    for (int axis = 0; axis < 3; axis++)
+    kept[axis] = dir[axis][30:23] != 0 && int'(dir[axis][30:23]) + 126 >= largest;
+    return kept;
+  endfunction
+
   // Error-free transformations
   static function automatic void two_sum(input real a, input real b, output real sum,
                                          output real error);
@@ -290,6 +303,8 @@ class krl_ref_model;
     krl_hit_rsp_t rsp;
     logic [31:0] fields[15];
     logic [31:0] w_hit_bits;
+    krl_hit_req_t scaled_req;
+    bit [2:0] kept;
     bit any_nan, any_inf, record_bad, direction_zero;
     real w, gamma, t, w_hit, w_hit_error;
     real d[3], e1[3], e2[3], c[3], uv[6];
@@ -330,6 +345,15 @@ class krl_ref_model;
     t = to_real(req.t);
     for (int axis = 0; axis < 3; axis++) d[axis] = to_real(req.dir[axis]);
     direction_zero = d[0] == 0.0 && d[1] == 0.0 && d[2] == 0.0;
+
+    // Direction as the block scales it
+    kept = direction_kept(req.dir);
+    scaled_req = req;
+    for (int axis = 0; axis < 3; axis++) begin
+      if (kept[axis]) continue;
+      d[axis] = 0.0;
+      scaled_req.dir[axis] = {req.dir[axis][31], 31'h0};
+    end
 
     record_bad = 1'b0;
     for (int i = 0; i < 6; i++) begin
@@ -431,7 +455,7 @@ class krl_ref_model;
     if (en_aniso) begin
       if (rsp.status == KrlStOk) begin
         rsp.lod_minor = krl_lod_t'(minor_code);
-        major_axis(req, uv, detail);
+        major_axis(scaled_req, uv, detail);
       end else begin
         detail.axis_fixed = 1'b1;
         detail.axis_u = 1.0;
