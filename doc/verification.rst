@@ -56,7 +56,8 @@ Each field is held to a bound around the model's value:
   least 2^-10 of its length, components within 2^-10 of the model's.
 
 The accuracy target, 1/64 of a level on 99.99% of hits, is checked by the
-``accuracy`` test alone, and for λ_minor also by ``aniso_random``.
+``accuracy`` and ``dir_scale`` tests, and for λ_minor also by
+``aniso_random``. Below 10,000 checked hits the 99.99% rule allows no miss.
 
 A query checker predicts each answer when its query is accepted, with the
 testbench's gate model. That model follows the gate's registers through the
@@ -136,6 +137,22 @@ error-counter registers must agree with the responses.
        range and the unclamped λ inside the clamps, at least 99.99% must be
        within 1/64 of the float64 λ and all within 1/16, and every miss is
        printed. In the anisotropic build λ_minor is held to the same targets.
+   * - ``dir_scale``
+     - 200 hits (three random triangles to one mirror hit) and three directed
+       ones, each sent with d multiplied by 2^k for up to 22 values of k, 0
+       among them. These take the largest component to both ends of the FP32 normal
+       range, carry \|d\| below 2^-63 and to 2^64 and above, and push each
+       smaller component just under the normal range, where screening flushes
+       it. Every copy must return the same status, λ, λ_minor, axis,
+       ``w_out`` and ``γ_out`` as a hit whose d is the copy's as the block
+       scales it (largest component in [1, 2), and zero for a flushed
+       component or one more than 126 binades below the largest). Only
+       ``γ_out`` may differ, inside the side-test band. The directed hits are
+       d = (2^-120, 0, 0) straight onto a right triangle with unit legs and
+       unit UV legs (w = t = 1, γ = 0, a 1 × 1 texture, λ = 0), and d with
+       components 126 and 127 binades below the largest, on a generic
+       triangle and on one whose normal is across the largest component.
+       λ is held to the accuracy targets.
    * - ``monotonic``
      - 150 groups of 12 hits, each with one triangle and record and a growing
        ``|w|``, in shuffled order. Within a group λ must never fall as

@@ -15,6 +15,8 @@ class krl_hit_item;
 
   longint unsigned accept_cycle;
   longint unsigned response_cycle;
+  krl_hit_rsp_t seen;
+  bit returned = 0;
   int unsigned idle_before = 0;
   int group = -1;
   real w_hit_magnitude;

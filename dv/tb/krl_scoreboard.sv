@@ -100,6 +100,8 @@ class krl_scoreboard;
     last_latency = cycle - item.accept_cycle;
     last_item = item;
     item.response_cycle = cycle;
+    item.seen = seen;
+    item.returned = 1;
     if (keep_returned) returned.push_back(item);
     latency_max = cycle - item.accept_cycle > latency_max ? cycle - item.accept_cycle : latency_max;
     latency_sum += real'(cycle - item.accept_cycle);

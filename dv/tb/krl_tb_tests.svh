@@ -78,7 +78,8 @@ endfunction
 task automatic finish_test();
   scoreboard.final_check();
   report_memory();
-  if (knobs.test_name == "accuracy" && !scoreboard.accuracy.report())
+  if ((knobs.test_name == "accuracy" || knobs.test_name == "dir_scale") &&
+      !scoreboard.accuracy.report())
     tb_error("accuracy targets not met");
   scoreboard.model.report_checks();
   if (scoreboard.model.minor_accuracy != null) begin
@@ -1351,6 +1352,7 @@ task automatic run_test(string name);
     "invalidate_merged": test_invalidate_merged();
     "error_backpressure": test_error_backpressure();
     "quiet_burst": test_quiet_burst();
+    "dir_scale": test_dir_scale();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();
