@@ -81,6 +81,12 @@ The tests ``random``, ``plane``, ``mirror``, ``errors``, ``axi_stress`` and
 ``error_backpressure`` end with a counter check, in which the status and
 error-counter registers must agree with the responses.
 
+A test of ``dv/known_failures.list`` stays in the suite and is listed with the
+pattern of the one error message its known issue explains. Its failure counts
+as known only when the run ends normally and every error line of its log
+matches that pattern. Any other error, an assertion or a time-out fails the
+run as for any other test.
+
 .. list-table:: Top-level tests (``dv/tests.list``)
    :header-rows: 1
    :widths: 20 80

@@ -45,17 +45,54 @@ if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS
   exit 1
 fi
 
-# Known failures stay in the suite. They are run and reported, but do not fail it.
-declare -A known=()
+# Known failures stay in the suite. Each is listed with the pattern of its expected error
+# message (an extended regular expression between slashes, with no slash inside), and it counts
+# as known only if every error in its log matches that pattern.
+declare -A known=() known_pattern=()
+list_errors=0
 if [ -f dv/known_failures.list ]; then
-  while read -r name reason; do
-    case "$name" in '' | \#*) continue ;; esac
-    known[$name]=$reason
+  line_number=0
+  while IFS= read -r line; do
+    line_number=$((line_number + 1))
+    case "$line" in '' | \#*) continue ;; esac
+    if [[ "$line" =~ ^([^[:space:]]+)[[:space:]]+/([^/]+)/[[:space:]]+(.+)$ ]]; then
+      known[${BASH_REMATCH[1]}]=${BASH_REMATCH[3]}
+      known_pattern[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    else
+      echo "FAIL dv/known_failures.list line $line_number: no test, /pattern/ and reason"
+      list_errors=$((list_errors + 1))
+    fi
   done <dv/known_failures.list
 fi
 
+# The one failure a known issue allows: a clean exit, the FAIL verdict, and as many error lines
+# as the verdict counts, each matching the pattern. Prints the first thing that breaks the rule.
+unexpected_error() {
+  local name=$1 status=$2 log=$3 pattern=${known_pattern[$1]} count line
+  if [ "$status" -ne 0 ]; then
+    echo "exit status $status"
+    return
+  fi
+  count=$(sed -n "s/^FAIL $name (\([0-9]*\) errors)\$/\1/p" "$log")
+  if [ -z "$count" ] || [ "$(grep -c -E '^FAIL' "$log")" -ne 1 ]; then
+    echo "no single FAIL verdict with an error count"
+    return
+  fi
+  if [ "$(grep -c -E '(ERROR|%Error|%Fatal)' "$log")" -ne "$count" ]; then
+    echo "error lines do not add up to the $count of the verdict"
+    return
+  fi
+  while IFS= read -r line; do
+    if ! [[ "$line" =~ ^ERROR\ @[0-9]+:\ (.*)$ ]] ||
+      ! grep -q -E "^($pattern)\$" <<<"${BASH_REMATCH[1]}"; then
+      echo "$line"
+      return
+    fi
+  done < <(grep -E '(ERROR|%Error|%Fatal)' "$log")
+}
+
 run_test() {
-  local name=$1 args=$2 seed status start seconds reason
+  local name=$1 args=$2 seed status start seconds reason unexpected
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   start=$(date +%s)
   timeout "$timeout_seconds" "$build/obj_dir/Vkrl_tb" +test="$name" $args \
@@ -73,7 +110,12 @@ run_test() {
   [ $status -eq 124 ] && reason="timed out after ${timeout_seconds}s"
   [ -z "${reason// /}" ] && reason="no verdict, exit status $status"
   if [ -n "${known[$name]+set}" ]; then
-    echo "KNOWN FAIL $name (${seconds}s): $reason [known issue: ${known[$name]}]" >"$build/$name.verdict"
+    unexpected=$(unexpected_error "$name" "$status" "$build/$name.log")
+    if [ -z "$unexpected" ]; then
+      echo "KNOWN FAIL $name (${seconds}s): $reason [known issue: ${known[$name]}]" >"$build/$name.verdict"
+    else
+      echo "FAIL $name (${seconds}s): $reason [known failure, but not by its pattern: $unexpected]" >"$build/$name.verdict"
+    fi
   else
     echo "FAIL $name (${seconds}s): $reason" >"$build/$name.verdict"
   fi
@@ -114,6 +156,7 @@ for name in "${names[@]}"; do
   esac
 done
 
+failed=$((failed + list_errors))
 if [ $((passed + failed + known_failed)) -eq 0 ]; then
   echo "no test ran"
   failed=1
