@@ -234,9 +234,8 @@ run as for any other test.
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
        with warps interleaved and with the 32 lanes of one warp back to back.
-       The rate between the 20% and 80% points of the accepts must reach 0.495
-       hits per clock, which allows 1% for descriptor misses that bunch in the
-       window. At most 10% of hits may read a descriptor, and no queries run.
+       The rate between the 20% and 80% points of the accepts must reach 0.5
+       hits per clock. At most 10% of hits may read a descriptor, and no queries run.
        Each run prints the even cycles without an accept by cause, the mean
        tag occupancy and the tag life by stage. ``throughput_burst`` is a
        known failure.

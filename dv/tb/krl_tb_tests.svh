@@ -1187,8 +1187,7 @@ task automatic test_throughput(bit burst);
   $display("throughput: %.4f hits per clock over hits %0d to %0d, at most %0d outstanding", rate,
            low, high, outstanding_max);
   report_slots(accept_log[low], accept_log[high]);
-  // One percent below the target is allowed for descriptor misses that bunch within the window.
-  if (rate < 0.495) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
+  if (rate < 0.5) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
   if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
     tb_error("throughput: descriptor hit rate below 90%");
 endtask
