@@ -407,7 +407,11 @@ Unit testbenches
      - Random APB traffic against a register model in the minimal build, with
        every output compared in every cycle, the status bits and counters fed
        by random response kinds, unmapped and misaligned addresses, and resets
-       with an access in the first cycle after them. The gate's registers,
+       with an access in the first cycle after them. Each of the eight hit
+       counters is forced to 0xFFFF_FFF0 for one cycle, since nothing in the
+       register map can load it, and then fed events of its own kind until it
+       must read 0xFFFF_FFFF and stay there. ``COUNT_8``, fed only by the
+       gate, is not taken to saturation. The gate's registers,
        unmapped in this build, are covered by ``lod_gate`` and the top-level
        ``query_registers``.
    * - ``regs_header``

@@ -95,6 +95,7 @@ module tb_regs;
   int unsigned m_status;
   int unsigned m_count[NumKinds];
   int event_pct;
+  int event_kind = -1;
   int n_reads;
   int n_writes;
   int n_errors;
@@ -233,10 +234,25 @@ module tb_regs;
     if (rst_n) check_cycle();
   end
 
-  // Random response kinds, drawn each cycle
+  function automatic krl_status_e status_of_kind(int kind);
+    krl_status_e statuses[8] = '{
+        KrlStErrNan,
+        KrlStErrInf,
+        KrlStErrZeroDir,
+        KrlStErrFetch,
+        KrlStErrDesc,
+        KrlStErrRecord,
+        KrlStWorldDegen,
+        KrlStUvDegen
+    };
+    return statuses[kind];
+  endfunction
+
+  // Random response kinds, drawn each cycle, or one kind only
   always @(negedge clk) begin
     event_valid  = $urandom_range(99) < event_pct;
-    event_status = krl_status_e'($urandom_range(15));
+    event_status = event_kind >= 0 ? status_of_kind(event_kind) :
+        krl_status_e'($urandom_range(15));
   end
 
   task automatic apb(bit write, int unsigned addr, int unsigned data, logic [3:0] strb);
@@ -254,6 +270,52 @@ module tb_regs;
     penable = 1'b0;
     paddr = ApbAddrW'($urandom());
     pwdata = $urandom();
+  endtask
+
+  // The specification gives no way to load a counter, so we force the design's counter just
+  // below the top, then feed it events of its kind until it must stick at 2^32 - 1. Force takes
+  // only constant selects, hence the case.
+  localparam logic [31:0] CountPreload = 32'hffff_fff0;
+
+  task automatic force_count(int kind, bit hold);
+    case (kind)
+      0: if (hold) force dut.count_q[0] = CountPreload; else release dut.count_q[0];
+      1: if (hold) force dut.count_q[1] = CountPreload; else release dut.count_q[1];
+      2: if (hold) force dut.count_q[2] = CountPreload; else release dut.count_q[2];
+      3: if (hold) force dut.count_q[3] = CountPreload; else release dut.count_q[3];
+      4: if (hold) force dut.count_q[4] = CountPreload; else release dut.count_q[4];
+      5: if (hold) force dut.count_q[5] = CountPreload; else release dut.count_q[5];
+      6: if (hold) force dut.count_q[6] = CountPreload; else release dut.count_q[6];
+      default: if (hold) force dut.count_q[7] = CountPreload; else release dut.count_q[7];
+    endcase
+  endtask
+
+  task automatic saturate(int kind);
+    int reads_before = n_reads;
+    @(negedge clk);
+    #2;
+    force_count(kind, 1'b1);
+    m_count[kind] = CountPreload;
+    @(negedge clk);
+    #2;
+    force_count(kind, 1'b0);
+    apb(1'b0, 'h040 + 4 * kind, 0, 0);
+
+    event_kind = kind;
+    event_pct  = 100;
+    repeat (12) @(negedge clk);
+    apb(1'b0, 'h040 + 4 * kind, 0, 0);
+    repeat (12) @(negedge clk);
+    apb(1'b0, 'h040 + 4 * kind, 0, 0);
+    event_pct = 0;
+    @(negedge clk);
+    apb(1'b0, 'h040 + 4 * kind, 0, 0);
+    apb(1'b0, 'h030, 0, 0);
+    event_kind = -1;
+
+    if (m_count[kind] != 32'hffff_ffff || n_reads != reads_before + 5)
+      fail($sformatf("COUNT_%0d: saturation not reached or not read", kind));
+    apb(1'b1, 'h040 + 4 * kind, 0, 4'h0);
   endtask
 
   function automatic int unsigned random_addr();
@@ -324,6 +386,10 @@ module tb_regs;
       @(negedge clk);
       if ($urandom_range(3) == 0) @(negedge clk);
     end
+
+    // Counter saturation, one kind at a time
+    event_pct = 0;
+    for (int kind = 0; kind < 8; kind++) saturate(kind);
 
     // Reset in mid-traffic, with an access in its access phase in the first cycle
     event_pct = 0;
