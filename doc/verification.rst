@@ -77,9 +77,13 @@ cycle 0 as that table does. A hit presented in cycle 0 must be accepted in
 cycle 2 and a query in cycle 1, and every reset test checks this for what it
 presents in cycle 0.
 
-The tests ``random``, ``plane``, ``mirror``, ``errors``, ``axi_stress`` and
-``error_backpressure`` end with a counter check, in which the status and
-error-counter registers must agree with the responses.
+The tests ``random``, ``plane``, ``mirror``, ``errors``, ``axi_stress``,
+``error_backpressure`` and ``count_timing`` end with a counter check, in which
+the status and error-counter registers must agree with the responses. While
+they drain they also read every ``COUNT_k`` and ``STATUS`` every 200 to 600
+cycles. A hit is counted before its response is valid, so each count must lie
+between the responses of its kind taken before the read and those plus the
+hits in flight that may be of that kind, and likewise for each status bit.
 
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
@@ -98,6 +102,12 @@ run as for any other test.
    * - ``random``
      - 3,000 random-triangle hits with gaps between requests, texture-unit
        stalls in 30% of cycles and occasional stalls of 200 to 400 cycles.
+   * - ``count_timing``
+     - A NaN hit and then a fetch-error hit, each alone with the texture unit
+       stalled. Once its response is valid, and while it is held, ``COUNT_0``
+       or ``COUNT_3`` must already read one more than the responses taken,
+       with its ``STATUS`` bit set. Then 600 random hits with record and fill
+       errors and stalls, with the counters read as they go.
    * - ``plane``, ``mirror``
      - 2,000 hits on the textured plane and on the concave mirror mesh, with
        texture-unit stalls. Mirror rays start inside or outside the sphere,

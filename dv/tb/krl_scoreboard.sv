@@ -158,6 +158,21 @@ class krl_scoreboard;
     clear_kinds();
   endfunction
 
+  // Hits in flight that any of their predictions gives the kind
+  function automatic int unsigned in_flight_of_kind(int unsigned kind);
+    int unsigned count = 0;
+    bit possible;
+    for (int warp = 0; warp < NumWarps; warp++) begin
+      foreach (pending[warp][i]) begin
+        possible = 0;
+        foreach (pending[warp][i].expected[j])
+        if (kind_of(pending[warp][i].expected[j].status) == kind) possible = 1;
+        count += possible;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic void clear_kinds();
     foreach (kind_count[i]) kind_count[i] = 0;
   endfunction

@@ -2,6 +2,10 @@
 
 longint unsigned deadline = 0;
 
+// Set by tests that make no other APB access while they drain, to read the counters as hits go
+bit counters_mid_traffic = 0;
+int unsigned counter_reads = 0;
+
 // Reset and traffic helpers
 task automatic assert_reset();
   #(HalfPeriod * 0.3);
@@ -30,8 +34,13 @@ endtask
 
 task automatic drain();
   longint unsigned limit = cycle + 200000 + 2000 * send_queue.size();
+  longint unsigned next_counter_read = cycle + 64'($urandom_range(300, 50));
   while (send_queue.size() != 0 || presented != null || scoreboard.outstanding != 0) begin
     @(posedge clk);
+    if (counters_mid_traffic && cycle >= next_counter_read) begin
+      check_counters_in_flight();
+      next_counter_read = cycle + 64'($urandom_range(600, 200));
+    end
     if (cycle > limit) begin
       tb_error($sformatf(
                "drain: %0d queued and %0d outstanding after %0d cycles",
@@ -52,11 +61,95 @@ endtask
 // Counters and sticky bits against the responses seen since they were cleared
 task automatic check_counters();
   logic [31:0] status_expected = '0;
+  if (counters_mid_traffic) begin
+    $display("counters: read %0d times with hits in flight", counter_reads);
+    if (counter_reads == 0) tb_error("counters: never read with hits in flight");
+  end
   for (int k = 0; k < NumKinds; k++) begin
     apb_expect(RegCntBase + ApbAddrW'(4 * k), scoreboard.kind_count[k], $sformatf("COUNT_%0d", k));
     if (scoreboard.kind_count[k] != 0) status_expected[k] = 1'b1;
   end
   apb_expect(RegStatus, status_expected, "STATUS");
+endtask
+
+// A hit is counted before its response is valid, so each count read under traffic lies between
+// the responses of its kind taken before the read and those plus every hit in flight that may be
+// of that kind.
+task automatic check_counters_in_flight();
+  logic [31:0] data;
+  bit error;
+  int unsigned low, high;
+  bit status_low[NumKinds];
+
+  for (int k = 0; k < NumKinds; k++) begin
+    low = scoreboard.kind_count[k];
+    apb_read(RegCntBase + ApbAddrW'(4 * k), data, error);
+    high = scoreboard.kind_count[k] + scoreboard.in_flight_of_kind(k);
+    if (error) tb_error($sformatf("COUNT_%0d read in mid-traffic: PSLVERR", k));
+    else if (data < low || data > high)
+      tb_error($sformatf(
+               "COUNT_%0d reads %0d in mid-traffic, expected %0d to %0d", k, data, low, high));
+  end
+
+  for (int k = 0; k < NumKinds; k++) status_low[k] = scoreboard.kind_count[k] != 0;
+  apb_read(RegStatus, data, error);
+  if (error) tb_error("STATUS read in mid-traffic: PSLVERR");
+  for (int k = 0; k < NumKinds; k++) begin
+    high = scoreboard.kind_count[k] + scoreboard.in_flight_of_kind(k);
+    if (!error && ((data[k] && high == 0) || (!data[k] && status_low[k])))
+      tb_error($sformatf("STATUS %h in mid-traffic: bit %0d wrong", data, k));
+  end
+  if (!error && data[31:NumKinds] != 0)
+    tb_error($sformatf("STATUS %h in mid-traffic: bits above %0d set", data, NumKinds - 1));
+  counter_reads++;
+endtask
+
+// One hit sent with the texture unit stalled. Once its response is valid, and while it is still
+// held, its kind must already be counted.
+task automatic count_while_held(krl_hit_item item, string what);
+  logic [31:0] data;
+  bit error;
+  int unsigned kind;
+  int unsigned responded_before;
+  longint unsigned limit;
+
+  knobs.rsp_stall = 1.0;
+  wait_cycles(2);
+  responded_before = scoreboard.responded;
+  send_queue.push_back(item);
+  limit = cycle + 5000;
+  while (!hit_rsp_valid) begin
+    @(posedge clk);
+    if (cycle > limit) begin
+      tb_error($sformatf("count_timing: no response valid for the %s hit", what));
+      break;
+    end
+  end
+
+  kind = item.expected.size() == 0 ? NumKinds : kind_of(item.expected[0].status);
+  if (kind >= NumKinds) begin
+    tb_error($sformatf("count_timing: the %s hit is not predicted as a counted kind", what));
+  end else begin
+    apb_read(RegCntBase + ApbAddrW'(4 * kind), data, error);
+    if (error || data != scoreboard.kind_count[kind] + 1)
+      tb_error($sformatf(
+               "count_timing: %s hit held, COUNT_%0d reads %0d (PSLVERR %0d), expected %0d",
+               what,
+               kind,
+               data,
+               error,
+               scoreboard.kind_count[kind] + 1
+               ));
+    apb_read(RegStatus, data, error);
+    if (error || !data[kind])
+      tb_error($sformatf("count_timing: %s hit held, STATUS %h without bit %0d", what, data, kind));
+  end
+  if (!hit_rsp_valid || hit_rsp_ready || scoreboard.responded != responded_before)
+    tb_error($sformatf("count_timing: the %s response was not held through the reads", what));
+
+  knobs.rsp_stall = 0.0;
+  limit = cycle + 1000;
+  while (scoreboard.responded == responded_before && cycle < limit) @(posedge clk);
 endtask
 
 task automatic clear_counters();
@@ -117,6 +210,29 @@ task automatic test_random();
   knobs.req_gap = 0.2;
   start();
   queue_hits(knobs.hits);
+  counters_mid_traffic = 1;
+  drain();
+  check_counters();
+endtask
+
+// Counts of a NaN hit and a fetch-error hit while their responses are held, then counters read
+// under traffic with errors
+task automatic test_count_timing();
+  krl_hit_item item;
+  knobs.hits = 600;
+  start();
+
+  count_while_held(named_case("nan_t"), "NaN");
+  item = scene.random_triangle();
+  scene.inject_fetch_error(item.req.rec_addr);
+  count_while_held(item, "fetch-error");
+  check_counters();
+
+  knobs.fetch_err = 0.2;
+  knobs.desc_err = 0.1;
+  knobs.rsp_stall = 0.3;
+  counters_mid_traffic = 1;
+  queue_hits(knobs.hits);
   drain();
   check_counters();
 endtask
@@ -127,6 +243,7 @@ task automatic test_scene(krl_knobs::scene_e scene_kind);
   knobs.rsp_stall = 0.1;
   start();
   queue_hits(knobs.hits);
+  counters_mid_traffic = 1;
   drain();
   check_counters();
 endtask
@@ -171,6 +288,7 @@ task automatic test_errors();
     repeat (4) send_queue.push_back(scene.next_hit());
   end
   queue_hits(knobs.hits / 2);
+  counters_mid_traffic = 1;
   drain();
   check_counters();
   if (scoreboard.status_count[KrlStErrFetch] == 0 || scoreboard.status_count[KrlStErrDesc] == 0 ||
@@ -205,6 +323,7 @@ task automatic test_axi_stress();
   knobs.rsp_stall = 0.2;
   start();
   queue_hits(knobs.hits);
+  counters_mid_traffic = 1;
   drain();
   check_counters();
 endtask
@@ -1324,6 +1443,7 @@ task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
     "random": test_random();
+    "count_timing": test_count_timing();
     "plane": test_scene(krl_knobs::ScenePlane);
     "mirror": test_scene(krl_knobs::SceneMirror);
     "warp_burst": test_warp_burst();

@@ -441,6 +441,7 @@ task automatic test_error_backpressure();
     end
     while (send_queue.size() > 100) @(posedge clk);
   end
+  counters_mid_traffic = 1;
   drain();
   check_counters();
   $display("error_backpressure: stalled response cycles with fetch error %0d, %s",
