@@ -43,7 +43,11 @@ Each field is held to a bound around the model's value:
 
 * the status must match,
 * λ and λ_minor must be within 1/16 of a level (16 codes of s5.8) for status
-  OK, and must match for other statuses,
+  OK, and must match for other statuses. They must also match where every
+  value within 1/16 of the model's gives one code after saturation and the
+  clamp, which is the case more than 1/16 beyond ``LOD_MIN``, ``LOD_MAX`` or
+  the s5.8 range, and at w_hit = 0, where both are min(``LOD_MIN``,
+  ``LOD_MAX``),
 * ``w_out`` must be within one FP32 ulp,
 * ``γ_out`` must match, except where the curvature term applies. There it
   must be within 2^-16 (γ + 2 w_hit S) + 2^-126 of γ + 2κ w_hit, taking γ
@@ -53,7 +57,12 @@ Each field is held to a bound around the model's value:
 * the major axis must be the fixed (1, 0) where the model gives it (statuses
   other than OK, and d along the normal), and otherwise must have length 1
   within 2^-10 and, where the projection of d onto the triangle plane keeps at
-  least 2^-10 of its length, components within 2^-10 of the model's.
+  least 2^-10 of its length, components within 2^-10 of the model's. In
+  builds without the anisotropic footprint it must be zero.
+
+The float64 values behind a prediction (the bounds of ``γ_out``, the axis and
+whether λ must match exactly) stay with the hit that was predicted and are
+dropped once its response is checked.
 
 The accuracy target, 1/64 of a level on 99.99% of hits, is checked by the
 ``accuracy`` test alone, and for λ_minor also by ``aniso_random``.

@@ -12,6 +12,7 @@ class krl_hit_item;
   real lod_exact[$];
   bit in_range[$];
   krl_lod_regs_t used_regs[$];
+  krl_ref_model::detail_t details[$];
 
   longint unsigned accept_cycle;
   longint unsigned response_cycle;
@@ -25,5 +26,6 @@ class krl_hit_item;
     lod_exact.push_back(model.last_lod_exact);
     in_range.push_back(model.last_lod_valid && model.last_in_range);
     used_regs.push_back(with_regs);
+    details.push_back(model.last_detail);
   endfunction
 endclass

@@ -23,6 +23,8 @@ class krl_ref_model;
     real           axis_v;
     bit            minor_in_range;
     real           minor_value;
+    bit            lod_fixed;
+    bit            minor_fixed;
   } detail_t;
 
   typedef struct {
@@ -30,8 +32,8 @@ class krl_ref_model;
     real lo;
   } dd_t;
 
-  // Keyed by the predicted response, because the scoreboard keeps only that
-  detail_t details[string][$];
+  // Float64 values of the last prediction, which the caller keeps with its hit
+  detail_t last_detail;
 
   // λ_minor statistics, kept when a test sets this
   krl_accuracy minor_accuracy;
@@ -284,6 +286,13 @@ class krl_ref_model;
     return $rtoi($floor(value * 256.0 + 0.5));
   endfunction
 
+  // Every value within 1/16 of this one gives the same code, as happens more than 1/16 beyond a
+  // clamp or the s5.8 range, so the block must return exactly that code.
+  static function automatic bit code_fixed(real value, krl_lod_regs_t regs);
+    return clamp_code(round_code(value - 1.0 / 16.0), regs) ==
+        clamp_code(round_code(value + 1.0 / 16.0), regs);
+  endfunction
+
   function automatic krl_hit_rsp_t predict(krl_hit_req_t req, logic [31:0] rec_words[16],
                                            logic [31:0] desc_words[8], bit fetch_err, bit desc_err,
                                            krl_lod_regs_t regs);
@@ -309,6 +318,12 @@ class krl_ref_model;
     last_kappa = 0.0;
     last_lod_minor_exact = 0.0;
     last_axis = '{0.0, 0.0};
+    last_detail = '{default: 0};
+    last_detail.req = req;
+    last_detail.regs = regs;
+    last_detail.gamma_exact = 1'b1;
+    last_detail.lod_fixed = 1'b1;
+    last_detail.minor_fixed = 1'b1;
 
     // Request screening
     fields[0] = req.w;
@@ -370,10 +385,7 @@ class krl_ref_model;
     two_sum(w, gamma * t, w_hit, w_hit_error);
     w_hit_bits = round_to_fp32(w_hit, w_hit_error);
     if (w_hit == 0.0 && w_hit_error == 0.0) w_hit_bits = 32'h0;
-    detail = '{default: 0};
-    detail.gamma_exact = 1'b1;
-    detail.req = req;
-    detail.regs = regs;
+    detail = last_detail;
     if (req.secondary) begin
       rsp.w_out = w_hit_bits;
       rsp.gamma_out = outgoing_gamma(req, rec_words, e1, e2, d, w_hit_bits, detail);
@@ -394,6 +406,8 @@ class krl_ref_model;
       rsp.status = KrlStOk;
       rsp.lod = krl_lod_t'(low_code);
       minor_code = low_code;
+      detail.lod_fixed = 1'b1;
+      detail.minor_fixed = 1'b1;
       last_lod_exact = $bitstoreal(64'hfff0_0000_0000_0000);
       last_lod_minor_exact = last_lod_exact;
     end else begin
@@ -406,12 +420,14 @@ class krl_ref_model;
       x = log2(magnitude(w_hit)) - nd + log2(magnitude(area_uv)) / 2.0 - log2(cc) / 4.0 +
           log2(width_height) / 2.0 + lod_to_real(regs.lod_bias);
       rsp.lod = krl_lod_t'(clamp_code(round_code(x), regs));
+      detail.lod_fixed = code_fixed(x, regs);
       last_lod_exact = x;
       last_lod_valid = 1'b1;
 
       // The minor axis keeps the n.d term, down to 16:1
       x_minor = x + (nd > real'(MinorLimit) ? nd : real'(MinorLimit));
       minor_code = clamp_code(round_code(x_minor), regs);
+      detail.minor_fixed = code_fixed(x_minor, regs);
       last_lod_minor_exact = x_minor;
 
       // Accuracy range, areas taken as triangle areas
@@ -443,7 +459,7 @@ class krl_ref_model;
       last_axis[1] = detail.axis_v;
     end
 
-    if (en_aniso || en_curvature) details[key_of(rsp)].push_back(detail);
+    last_detail = detail;
     return rsp;
   endfunction
 
@@ -544,10 +560,6 @@ class krl_ref_model;
     detail.axis_components = perpendicular_norm >= pow2(-10) * face_norm * dir_norm;
   endfunction
 
-  static function automatic string key_of(krl_hit_rsp_t rsp);
-    return $sformatf("%h", rsp);
-  endfunction
-
   // FP32 position on a number line without denormals, zero at the origin
   static function automatic longint ordinal(logic [31:0] bits);
     longint position;
@@ -595,7 +607,13 @@ class krl_ref_model;
       return $sformatf("gamma_out 0x%h, expected exactly 0x%h", seen.gamma_out, expected.gamma_out);
     end
 
-    if (!en_aniso) return "";
+    if (!en_aniso) begin
+      if (seen.axis_u != 0 || seen.axis_v != 0)
+        return $sformatf(
+            "axis (0x%h, 0x%h) in a build without the feature", seen.axis_u, seen.axis_v
+        );
+      return "";
+    end
     if (detail.axis_fixed) begin
       if (seen.axis_u != expected.axis_u || seen.axis_v != expected.axis_v)
         return $sformatf(
@@ -656,9 +674,15 @@ class krl_ref_model;
     end
   endfunction
 
+  // Against the last prediction, for callers that check it at once
   function automatic string compare(krl_hit_rsp_t expected, krl_hit_rsp_t seen);
+    return compare_hit(last_detail, expected, seen);
+  endfunction
+
+  function automatic string compare_hit(detail_t detail, krl_hit_rsp_t expected,
+                                        krl_hit_rsp_t seen);
     int expected_lod, seen_lod, expected_minor, seen_minor;
-    string key, reason, first_reason;
+    string reason;
     expected_lod = code_of(expected.lod);
     seen_lod = code_of(seen.lod);
     expected_minor = code_of(expected.lod_minor);
@@ -675,7 +699,7 @@ class krl_ref_model;
       return $sformatf(
           "status 0x%h, expected 0x%h (%s)", seen.status, expected.status, expected.status.name()
       );
-    if (expected.status == KrlStOk) begin
+    if (expected.status == KrlStOk && !detail.lod_fixed) begin
       if (seen_lod - expected_lod > LodTolerance || expected_lod - seen_lod > LodTolerance)
         return $sformatf(
             "lod %.6f, expected %.6f within 1/16",
@@ -699,7 +723,7 @@ class krl_ref_model;
                 seen.lod
             )
         );
-    end else if (expected.status == KrlStOk) begin
+    end else if (expected.status == KrlStOk && !detail.minor_fixed) begin
       if (seen_minor - expected_minor > LodTolerance || expected_minor - seen_minor > LodTolerance)
         return $sformatf(
             "lod_minor %.6f, expected %.6f within 1/16",
@@ -718,8 +742,7 @@ class krl_ref_model;
       return $sformatf("w_out 0x%h, expected 0x%h within 1 ulp", seen.w_out, expected.w_out);
 
     // Bit-exact axis and γ_out unless the prediction says otherwise
-    key = key_of(expected);
-    if (!details.exists(key) || status_is_error(expected.status)) begin
+    if (status_is_error(expected.status)) begin
       if (seen.axis_u != expected.axis_u || seen.axis_v != expected.axis_v)
         return $sformatf(
             "axis (0x%h, 0x%h), expected (0x%h, 0x%h)",
@@ -733,16 +756,9 @@ class krl_ref_model;
       return "";
     end
 
-    // Identical predictions from different hits share a key, and any of them may match.
-    foreach (details[key][i]) begin
-      reason = compare_detail(details[key][i], expected, seen);
-      if (reason == "") begin
-        count_detail(details[key][i], expected, seen);
-        return "";
-      end
-      if (i == 0) first_reason = reason;
-    end
-    return first_reason;
+    reason = compare_detail(detail, expected, seen);
+    if (reason == "") count_detail(detail, expected, seen);
+    return reason;
   endfunction
 
   function automatic void report_checks();

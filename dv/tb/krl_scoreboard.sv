@@ -105,7 +105,7 @@ class krl_scoreboard;
     latency_sum += real'(cycle - item.accept_cycle);
 
     foreach (item.expected[i]) begin
-      reason = model.compare(item.expected[i], seen);
+      reason = model.compare_hit(item.details[i], item.expected[i], seen);
       if (i == 0) first_reason = reason;
       if (reason == "") begin
         match = i;
@@ -146,6 +146,7 @@ class krl_scoreboard;
       group_w[item.group].push_back(item.w_hit_magnitude);
       group_lod[item.group].push_back(int'(seen.lod));
     end
+    item.details.delete();
   endfunction
 
   // Reset drops every hit in flight
