@@ -94,6 +94,10 @@ cycles. A hit is counted before its response is valid, so each count must lie
 between the responses of its kind taken before the read and those plus the
 hits in flight that may be of that kind, and likewise for each status bit.
 
+Every test ends by watching the hit response port for 500 cycles with no hit
+in flight, and a response valid in that time fails it. Response valid is also
+checked low in reset and in cycle 0 with the readies.
+
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
 as known only when the run ends normally and every error line of its log

@@ -9,14 +9,16 @@ end
 always @(posedge clk) cycle <= cycle + 1;
 
 // Reset rule
-// Every ready and ARVALID toward a requester or the memory, and both RREADYs, are low in reset and
-// in the first cycle after it. The readies that do not wait for a phase are high from the second.
+// Every ready and ARVALID toward a requester or the memory, both RREADYs and the hit response
+// valid are low in reset and in the first cycle after it. The readies that do not wait for a phase
+// are high from the second.
 int unsigned first_cycles_checked = 0;
 
 function automatic string port_levels();
   return $sformatf(
-      "hit ready %0d query ready %0d pready %0d arvalid %0d/%0d rready %0d/%0d",
+      "hit ready %0d hit response valid %0d query ready %0d pready %0d arvalid %0d/%0d rready %0d/%0d",
       hit_req_ready,
+      hit_rsp_valid,
       query_ready,
       pready,
       attr_arvalid,
@@ -28,8 +30,8 @@ endfunction
 
 always @(posedge clk) begin
   if (!rst_n || cycles_since_reset == 0) begin
-    if (hit_req_ready || query_ready || pready || attr_arvalid || desc_arvalid || attr_rready ||
-        desc_rready)
+    if (hit_req_ready || hit_rsp_valid || query_ready || pready || attr_arvalid || desc_arvalid ||
+        attr_rready || desc_rready)
       tb_error($sformatf("%s: %s", !rst_n ? "in reset" : "first cycle after reset", port_levels()));
     if (rst_n) first_cycles_checked++;
   end else if (cycles_since_reset == 1) begin

@@ -1,6 +1,7 @@
 // Tests of krl_tb, picked by +test
 
 longint unsigned deadline = 0;
+localparam int unsigned QuietCycles = 500;
 
 // Set by tests that make no other APB access while they drain, to read the counters as hits go
 bit counters_mid_traffic = 0;
@@ -168,7 +169,25 @@ function automatic void report_memory();
            scoreboard.accepted == 0 ? 0.0 : real'(desc_mem.reads) / real'(scoreboard.accepted));
 endfunction
 
+// With nothing in flight the response port must stay quiet, so a response presented again or
+// out of nowhere fails the run.
+task automatic watch_quiet_port();
+  longint unsigned last_quiet_cycle = cycle + 64'(QuietCycles);
+  while (cycle < last_quiet_cycle) begin
+    @(posedge clk);
+    if (rst_n && hit_rsp_valid) begin
+      tb_error(
+          $sformatf(
+          "hit response valid (warp %0d lane %0d) with no hit in flight", hit_rsp.warp, hit_rsp.lane
+          ));
+      break;
+    end
+  end
+endtask
+
 task automatic finish_test();
+  if (rst_n && scoreboard.outstanding == 0 && send_queue.size() == 0 && presented == null)
+    watch_quiet_port();
   scoreboard.final_check();
   report_memory();
   if (knobs.test_name == "accuracy" && !scoreboard.accuracy.report())
