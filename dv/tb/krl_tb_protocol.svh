@@ -58,6 +58,12 @@ apb_ready :
 assert property (@(posedge clk) rst_n && cycles_since_reset != 0 |-> pready)
 else tb_error("pready low out of reset");
 
+// APB outputs outside an access
+apb_quiet :
+assert property (@(posedge clk) disable iff (!rst_n) (psel && penable && !pwrite || prdata == '0) &&
+    (psel && penable || !pslverr))
+else tb_error($sformatf("prdata %h or pslverr %0d outside an access", prdata, pslverr));
+
 // Query port of a build without the gate
 query_idle :
 assert property (@(posedge clk) disable iff (!rst_n) !Cfg.en_gate |-> !query_ready && !query_rsp_valid)
