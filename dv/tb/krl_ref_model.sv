@@ -46,6 +46,8 @@ class krl_ref_model;
   int unsigned axis_component_checks;
   int unsigned axis_length_checks;
   int unsigned axis_fixed_checks;
+  int unsigned lod_fixed_checks;
+  int unsigned minor_fixed_checks;
 
   // Last prediction, for the model's self-test
   real last_kappa;
@@ -757,7 +759,11 @@ class krl_ref_model;
     end
 
     reason = compare_detail(detail, expected, seen);
-    if (reason == "") count_detail(detail, expected, seen);
+    if (reason == "") begin
+      count_detail(detail, expected, seen);
+      if (expected.status == KrlStOk && detail.lod_fixed) lod_fixed_checks++;
+      if (expected.status == KrlStOk && detail.minor_fixed && en_aniso) minor_fixed_checks++;
+    end
     return reason;
   endfunction
 
@@ -767,6 +773,8 @@ class krl_ref_model;
              gamma_exact_checks, gamma_bound_checks, side_ambiguous_checks);
     $display("model: lod_minor %0d checks, axis %0d fixed, %0d length and %0d component checks",
              minor_checks, axis_fixed_checks, axis_length_checks, axis_component_checks);
+    $display("model: lod %0d and lod_minor %0d checked for their exact code", lod_fixed_checks,
+             minor_fixed_checks);
   endfunction
 
 endclass
