@@ -43,7 +43,11 @@ Each field is held to a bound around the model's value:
 
 * the status must match,
 * λ and λ_minor must be within 1/16 of a level (16 codes of s5.8) for status
-  OK, and must match for other statuses,
+  OK, and must match for other statuses. They must also match where every
+  value within 1/16 of the model's gives one code after saturation and the
+  clamp, which is the case more than 1/16 beyond ``LOD_MIN``, ``LOD_MAX`` or
+  the s5.8 range, and at w_hit = 0, where both are min(``LOD_MIN``,
+  ``LOD_MAX``),
 * ``w_out`` must be within one FP32 ulp,
 * ``γ_out`` must match, except where the curvature term applies. There it
   must be within 2^-16 (γ + 2 w_hit S) + 2^-126 of γ + 2κ w_hit, taking γ
@@ -53,7 +57,12 @@ Each field is held to a bound around the model's value:
 * the major axis must be the fixed (1, 0) where the model gives it (statuses
   other than OK, and d along the normal), and otherwise must have length 1
   within 2^-10 and, where the projection of d onto the triangle plane keeps at
-  least 2^-10 of its length, components within 2^-10 of the model's.
+  least 2^-10 of its length, components within 2^-10 of the model's. In
+  builds without the anisotropic footprint it must be zero.
+
+The float64 values behind a prediction (the bounds of ``γ_out``, the axis and
+whether λ must match exactly) stay with the hit that was predicted and are
+dropped once its response is checked.
 
 The accuracy target, 1/64 of a level on 99.99% of hits, is checked by the
 ``accuracy`` and ``dir_scale`` tests, and for λ_minor also by
@@ -78,9 +87,23 @@ cycle 0 as that table does. A hit presented in cycle 0 must be accepted in
 cycle 2 and a query in cycle 1, and every reset test checks this for what it
 presents in cycle 0.
 
-The tests ``random``, ``plane``, ``mirror``, ``errors``, ``axi_stress`` and
-``error_backpressure`` end with a counter check, in which the status and
-error-counter registers must agree with the responses.
+The tests ``random``, ``plane``, ``mirror``, ``errors``, ``axi_stress``,
+``error_backpressure`` and ``count_timing`` end with a counter check, in which
+the status and error-counter registers must agree with the responses. While
+they drain they also read every ``COUNT_k`` and ``STATUS`` every 200 to 600
+cycles. A hit is counted before its response is valid, so each count must lie
+between the responses of its kind taken before the read and those plus the
+hits in flight that may be of that kind, and likewise for each status bit.
+
+Every test ends by watching the hit response port for 500 cycles with no hit
+in flight, and a response valid in that time fails it. Response valid is also
+checked low in reset and in cycle 0 with the readies.
+
+A test of ``dv/known_failures.list`` stays in the suite and is listed with the
+pattern of the one error message its known issue explains. Its failure counts
+as known only when the run ends normally and every error line of its log
+matches that pattern. Any other error, an assertion or a time-out fails the
+run as for any other test.
 
 .. list-table:: Top-level tests (``dv/tests.list``)
    :header-rows: 1
@@ -93,6 +116,12 @@ error-counter registers must agree with the responses.
    * - ``random``
      - 3,000 random-triangle hits with gaps between requests, texture-unit
        stalls in 30% of cycles and occasional stalls of 200 to 400 cycles.
+   * - ``count_timing``
+     - A NaN hit and then a fetch-error hit, each alone with the texture unit
+       stalled. Once its response is valid, and while it is held, ``COUNT_0``
+       or ``COUNT_3`` must already read one more than the responses taken,
+       with its ``STATUS`` bit set. Then 600 random hits with record and fill
+       errors and stalls, with the counters read as they go.
    * - ``plane``, ``mirror``
      - 2,000 hits on the textured plane and on the concave mirror mesh, with
        texture-unit stalls. Mirror rays start inside or outside the sphere,
@@ -245,9 +274,8 @@ error-counter registers must agree with the responses.
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
        with warps interleaved and with the 32 lanes of one warp back to back.
-       The rate between the 20% and 80% points of the accepts must reach 0.495
-       hits per clock, which allows 1% for descriptor misses that bunch in the
-       window. At most 10% of hits may read a descriptor, and no queries run.
+       The rate between the 20% and 80% points of the accepts must reach 0.5
+       hits per clock. At most 10% of hits may read a descriptor, and no queries run.
        Each run prints the even cycles without an accept by cause, the mean
        tag occupancy and the tag life by stage. ``throughput_burst`` is a
        known failure.
@@ -419,7 +447,11 @@ Unit testbenches
      - Random APB traffic against a register model in the minimal build, with
        every output compared in every cycle, the status bits and counters fed
        by random response kinds, unmapped and misaligned addresses, and resets
-       with an access in the first cycle after them. The gate's registers,
+       with an access in the first cycle after them. Each of the eight hit
+       counters is forced to 0xFFFF_FFF0 for one cycle, since nothing in the
+       register map can load it, and then fed events of its own kind until it
+       must read 0xFFFF_FFFF and stay there. ``COUNT_8``, fed only by the
+       gate, is not taken to saturation. The gate's registers,
        unmapped in this build, are covered by ``lod_gate`` and the top-level
        ``query_registers``.
    * - ``regs_header``

@@ -107,7 +107,7 @@ class krl_scoreboard;
     latency_sum += real'(cycle - item.accept_cycle);
 
     foreach (item.expected[i]) begin
-      reason = model.compare(item.expected[i], seen);
+      reason = model.compare_hit(item.details[i], item.expected[i], seen);
       if (i == 0) first_reason = reason;
       if (reason == "") begin
         match = i;
@@ -148,6 +148,7 @@ class krl_scoreboard;
       group_w[item.group].push_back(item.w_hit_magnitude);
       group_lod[item.group].push_back(int'(seen.lod));
     end
+    item.details.delete();
   endfunction
 
   // Reset drops every hit in flight
@@ -158,6 +159,21 @@ class krl_scoreboard;
     end
     outstanding = 0;
     clear_kinds();
+  endfunction
+
+  // Hits in flight that any of their predictions gives the kind
+  function automatic int unsigned in_flight_of_kind(int unsigned kind);
+    int unsigned count = 0;
+    bit possible;
+    for (int warp = 0; warp < NumWarps; warp++) begin
+      foreach (pending[warp][i]) begin
+        possible = 0;
+        foreach (pending[warp][i].expected[j])
+        if (kind_of(pending[warp][i].expected[j].status) == kind) possible = 1;
+        count += possible;
+      end
+    end
+    return count;
   endfunction
 
   function automatic void clear_kinds();
