@@ -18,9 +18,11 @@ The reset is asserted asynchronously and must be released synchronously to
 ``clk_i``. The APB port runs on the same clock and reset, so the block has a
 single reset domain.
 
-While ``rst_ni`` is low no port accepts a transfer and no read is issued:
-``hit_req_ready_o``, ``query_ready_o``, ``pready_o`` and the ``rready`` and
-``arvalid`` outputs of both AXI masters are low. Reset drops every hit in
+While ``rst_ni`` is low no port accepts a transfer, no read is issued and no
+response is offered: ``hit_req_ready_o``, ``query_ready_o``, ``pready_o``,
+``hit_rsp_valid_o``, ``query_rsp_valid_o`` and the ``rready`` and ``arvalid``
+outputs of both AXI masters are low. The two response valids stay low until a
+response is ready. Reset drops every hit in
 flight. Tags, outstanding reads, descriptor cache contents, queued responses
 and register values are discarded, and the registers return to their reset
 values. The traversal unit, the texture unit and the AXI interconnect must be
