@@ -565,8 +565,8 @@ Results
 
 The figures come from ``make coverage`` over the part of ``make test`` that it
 reads, which is every unit testbench and every top-level test of the default
-and minimal builds, all instrumented. After the exclusions, 100% of 988 lines
-and 99.3% of 956 branches were covered, every file has 100% of its lines, and
+and minimal builds, all instrumented. After the exclusions, 100% of 989 lines
+and 99.3% of 958 branches were covered, every file has 100% of its lines, and
 all 135 cover points were hit. Five files are below 100% of their branches.
 
 .. table:: Files below 100% of branches (``make coverage``)
