@@ -111,7 +111,7 @@ in the ID width. The write channels are not present.
    "``pprot_i``", "in", "3", "Protection type (ignored)"
    "``pready_o``", "out", "1", "Ready"
    "``prdata_o``", "out", "32", "Read data (zero outside a read access)"
-   "``pslverr_o``", "out", "1", "Slave error"
+   "``pslverr_o``", "out", "1", "Slave error (low outside an access)"
 
 The request and response structs are type parameters of ``krl_top``
 (``hit_req_t``, ``hit_rsp_t``, ``query_req_t``, ``query_rsp_t``). Their default
