@@ -404,6 +404,11 @@ package krl_pkg;
     return $clog2(cfg.num_tags);
   endfunction
 
+  // Warp lists are selected by this many low bits of the warp
+  function automatic int unsigned warp_idx_w(krl_cfg_t cfg);
+    return cfg.num_warps > 1 ? $clog2(cfg.num_warps) : 1;
+  endfunction
+
   function automatic int unsigned desc_idx_w(krl_cfg_t cfg);
     return $clog2(cfg.num_desc_entries);
   endfunction

@@ -46,8 +46,7 @@ module krl_rob
 
   // The lists order hits by the warp's low bits, so the lane row also keeps
   // the warp bits above them for the response.
-  localparam int unsigned NumWarps = Cfg.num_warps;
-  localparam int unsigned WarpIdxW = NumWarps > 1 ? $clog2(NumWarps) : 1;
+  localparam int unsigned WarpIdxW = warp_idx_w(Cfg);
   localparam int unsigned WarpHighW = WarpW - WarpIdxW;
   localparam int unsigned LaneRowW = LaneW + WarpHighW;
 

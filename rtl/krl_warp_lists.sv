@@ -42,7 +42,7 @@ module krl_warp_lists
 );
 
   localparam int unsigned NumWarps = Cfg.num_warps;
-  localparam int unsigned WarpIdxW = NumWarps > 1 ? $clog2(NumWarps) : 1;
+  localparam int unsigned WarpIdxW = warp_idx_w(Cfg);
   localparam logic [WarpIdxW-1:0] LastWarp = WarpIdxW'(NumWarps - 1);
 
   typedef logic [TagW-1:0] tag_t;
