@@ -1,4 +1,5 @@
 dv/cover/krl_cover.vlt
++incdir+dv/cover
 dv/cover/krl_intake_cover.sv
 dv/cover/krl_attr_fetch_cover.sv
 dv/cover/krl_desc_cache_cover.sv

@@ -5,34 +5,9 @@
 // counts a point by its source line, summed over every instance and both builds, so each
 // outcome stays one point per operator kind.
 
-`define KRL_SOP_COVER(owner, name, sum, valid) \
-  bind owner krl_fp_sop_cover name ( \
-      .clk_i        (clk_i), \
-      .rst_ni       (rst_ni), \
-      .operand_valid(valid), \
-      .sign         (sum.s5_sign_q), \
-      .exponent     (sum.s5_exp_q), \
-      .mant         (sum.mant), \
-      .guard        (sum.guard), \
-      .sticky       (sum.sticky), \
-      .zero         (sum.s5_zero_q), \
-      .any_product  (|sum.s2_nonzero_q), \
-      .result       (sum.result) \
-  )
-
-`define KRL_MUL_COVER(owner, name, mul, valid) \
-  bind owner krl_fp_mul_cover name ( \
-      .clk_i        (clk_i), \
-      .rst_ni       (rst_ni), \
-      .operand_valid(valid), \
-      .sign         (mul.s2_sign_q), \
-      .zero_operand (mul.s2_exp_sum_q == '0), \
-      .exponent     (mul.exponent), \
-      .mant         (mul.mant), \
-      .guard        (mul.guard), \
-      .sticky       (mul.sticky), \
-      .result       (mul.result) \
-  )
+`define KRL_COVER_CLOCK clk_i
+`define KRL_COVER_RESET rst_ni
+`include "krl_fp_cover_macros.svh"
 
 // Position phase
 bind krl_geom_pos krl_geom_pos_fp_cover #(
@@ -89,3 +64,5 @@ bind krl_geom_pos krl_geom_pos_fp_cover #(
 
 `undef KRL_SOP_COVER
 `undef KRL_MUL_COVER
+`undef KRL_COVER_CLOCK
+`undef KRL_COVER_RESET
