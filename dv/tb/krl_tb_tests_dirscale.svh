@@ -2,7 +2,6 @@
 
 localparam int Fp32Bias = 127;
 localparam int Fp32MaxField = 254;
-localparam int NormalBinades = 126;
 
 // Every hit sent with d times 2^k, and the direction the block scales each copy to
 krl_hit_item scaled_items[$];
@@ -29,11 +28,12 @@ endfunction
 // component in [1, 2) and zeroes anything more than 126 binades below it
 function automatic bit scaled_direction(fp32_t [2:0] dir, output fp32_t [2:0] scaled);
   int largest = 0;
+  bit [2:0] kept;
+  kept = krl_ref_model::direction_kept(dir);
   for (int axis = 0; axis < 3; axis++)
   if (int'(dir[axis][30:23]) > largest) largest = int'(dir[axis][30:23]);
   for (int axis = 0; axis < 3; axis++) begin
-    if (dir[axis][30:23] == 0 || int'(dir[axis][30:23]) + NormalBinades < largest)
-      scaled[axis] = {dir[axis][31], 31'h0};
+    if (!kept[axis]) scaled[axis] = {dir[axis][31], 31'h0};
     else
       scaled[axis] = {
         dir[axis][31], 8'(int'(dir[axis][30:23]) - largest + Fp32Bias), dir[axis][22:0]
