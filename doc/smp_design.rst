@@ -1,0 +1,84 @@
+========================
+Texture sampler design
+========================
+
+The sampler is a pipeline that never reorders. A request enters the probe
+generator, which turns it into one quad per clock: one bilinear quad per probe
+and level. The address unit finds each quad's four texels, the lines that hold
+them and the texels' places in those lines. The tags look the lines up, take a
+reference on each and send misses to the fill unit, and the quad waits in the
+quad FIFO of the data unit until its lines have arrived. The head quad then
+reads its four texels in one clock and passes them to the filter, which blends
+the quads of a sample into one response.
+
+.. code-block:: text
+
+    request ─► probe ─► address ─► tags ──────► quad FIFO ─► data banks ─► filter ─► response
+                 ▲                   │ misses      ▲  present     ▲            │
+                 │ slots             ▼             │              │ beats      │ credits
+    APB ─────► registers ─ inv ─► fill unit (AXI4 read master) ───┘            │
+                                                 ▲                             │
+                 data unit ◄────────────────────────────────────────────────────┘
+
+Units
+=====
+
+.. csv-table::
+   :header: "Module", "Job"
+   :widths: 24, 76
+
+   "``krl_smp_probe``", "Screens the request, captures its slot, computes the probe count, the probe level and the half step along the major axis, and issues the quads"
+   "``krl_smp_exp_table``", "The constant table of 2^(j/256), generated"
+   "``krl_smp_addr``", "Level size and start line, probe position, wrapping, the quad's texels, lines, banks and weights"
+   "``krl_smp_tags``", "Four tag banks, lookups, allocation, reference counts, invalidate"
+   "``krl_smp_fill``", "AXI4 read master and the writes into the data banks"
+   "``krl_smp_data``", "Quad FIFO, present bits, the four data banks, reference release"
+   "``krl_smp_filter``", "Format decode, weights, the exact sum, the rounding to FP32 and the output queue"
+   "``krl_smp_srgb_table``", "The constant sRGB table, generated"
+   "``krl_smp_regs``", "APB4 registers, slots, counters and status"
+
+Lines and banks
+===============
+
+Every dimension of a level is a power of two and a tile holds an even number
+of texels each way, so the four texels of a quad lie in tiles of four
+different parities (tile x mod 2, tile y mod 2), or some of them share a tile.
+The tags therefore have four banks chosen by tile parity, and a quad looks up
+at most one line in each, all in one clock. In the same way the four texels
+have four different texel parities unless two of them are one texel, so the
+data has four banks chosen by texel parity and a quad reads them all at once.
+A quad never conflicts with itself in either.
+
+A line slot is {tag bank, set, way}. Within a bank the set is the XOR of four
+fields of the line address (byte address / 64), each as wide as the set index
+and starting at bit 1, because bit 0 barely changes within a bank. A line is
+keyed by its address and its texel size, since the data banks split a line by
+texel parity and where that puts a byte depends on the texel size.
+
+Each data bank row holds one line's texels of one parity class, 16 bytes in
+every format. Texel (tx, ty) of its tile goes to entry
+j = (ty >> 1) · (tile width / 2) + (tx >> 1). Beat 0 of a read carries the
+first half of the tile's rows, which is the low 64 bits of every bank's row,
+so the fill unit writes all four banks with every beat.
+
+References
+==========
+
+Each way has a valid bit, a stale bit and a reference count. A quad enters
+the tags only as a whole: every miss must find a way with no references,
+every fill queue it needs must have room and the quad FIFO must have room.
+It then takes one reference on each of its lines, hit or new. The data unit
+drops them when the quad has read its texels. Because a referenced line is
+never a victim, every quad in the FIFO finds its lines when it reaches the
+head. A victim is the lowest way that is free or stale with no references,
+else the next way with no references after the set's round-robin pointer.
+
+Invalidate sets the stale bit of every way. Stale ways never hit, so a later
+lookup allocates a fresh copy while quads in the FIFO still read the stale
+one. A fill that ends with an error also marks its line stale, so the quads
+that hold it see the error and a later lookup reads the line again.
+
+The present and error bits of each line are kept in the data unit. An
+allocation clears them and the last beat of the line's read sets them. A line
+is reallocated only when its count is zero, so no queued quad still waits for
+its old contents.
