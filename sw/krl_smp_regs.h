@@ -1,0 +1,111 @@
+/* Krump-LOD texture sampler register map */
+#ifndef KRL_SMP_REGS_H
+#define KRL_SMP_REGS_H
+
+/* Offsets */
+#define KRL_SMP_ID_OFFSET      0x000u
+#define KRL_SMP_SIZES_OFFSET   0x004u
+#define KRL_SMP_QUEUES_OFFSET  0x008u
+#define KRL_SMP_CTRL_OFFSET    0x00Cu
+#define KRL_SMP_STATUS_OFFSET  0x010u
+#define KRL_SMP_SAMPLES_OFFSET 0x020u
+#define KRL_SMP_QUADS_OFFSET   0x024u
+#define KRL_SMP_LOOKUPS_OFFSET 0x028u
+#define KRL_SMP_MISSES_OFFSET  0x02Cu
+
+/* Texture slot k, for k below SIZES.SLOTS */
+#define KRL_SMP_SLOT_CTRL_OFFSET(k)    (0x100u + 16u * (unsigned)(k))
+#define KRL_SMP_SLOT_BASE_LO_OFFSET(k) (0x104u + 16u * (unsigned)(k))
+#define KRL_SMP_SLOT_BASE_HI_OFFSET(k) (0x108u + 16u * (unsigned)(k))
+#define KRL_SMP_NUM_SLOTS_MAX          16u
+
+/* ID */
+#define KRL_SMP_ID_VALUE 0x534D5001u
+
+/* SIZES */
+#define KRL_SMP_SIZES_BANK_LINES_SHIFT 0u
+#define KRL_SMP_SIZES_BANK_LINES_MASK  0x000000FFu /* lines per tag bank, num_lines / 4 */
+#define KRL_SMP_SIZES_WAYS_SHIFT       8u
+#define KRL_SMP_SIZES_WAYS_MASK        0x0000FF00u
+#define KRL_SMP_SIZES_SLOTS_SHIFT      16u
+#define KRL_SMP_SIZES_SLOTS_MASK       0x00FF0000u
+#define KRL_SMP_SIZES_MAX_READS_SHIFT  24u
+#define KRL_SMP_SIZES_MAX_READS_MASK   0xFF000000u
+
+/* QUEUES */
+#define KRL_SMP_QUEUES_QUAD_DEPTH_SHIFT 0u
+#define KRL_SMP_QUEUES_QUAD_DEPTH_MASK  0x0000FFFFu
+#define KRL_SMP_QUEUES_READ_IDS_SHIFT   16u
+#define KRL_SMP_QUEUES_READ_IDS_MASK    0x00FF0000u
+#define KRL_SMP_QUEUES_RSP_DEPTH_SHIFT  24u
+#define KRL_SMP_QUEUES_RSP_DEPTH_MASK   0xFF000000u
+
+/* CTRL is write-only */
+#define KRL_SMP_CTRL_INVALIDATE_SHIFT 0u
+#define KRL_SMP_CTRL_INVALIDATE_MASK  0x00000001u
+
+/* STATUS bits clear when written with 1 */
+#define KRL_SMP_STATUS_COORD_SHIFT 0u
+#define KRL_SMP_STATUS_COORD_MASK  0x00000001u
+#define KRL_SMP_STATUS_SLOT_SHIFT  1u
+#define KRL_SMP_STATUS_SLOT_MASK   0x00000002u
+#define KRL_SMP_STATUS_FETCH_SHIFT 2u
+#define KRL_SMP_STATUS_FETCH_MASK  0x00000004u
+#define KRL_SMP_STATUS_MASK        0x00000007u
+#define KRL_SMP_STATUS_RESET       0x00000000u
+
+/* SAMPLES, QUADS, LOOKUPS and MISSES saturate, and any write clears them */
+#define KRL_SMP_COUNT_RESET 0x00000000u
+#define KRL_SMP_COUNT_MAX   0xFFFFFFFFu
+
+/* SLOT_k_CTRL, limited when written: sizes to 12, levels to 1 .. max(sizes) + 1 and
+   anisotropy to 4 */
+#define KRL_SMP_SLOT_ENABLE_SHIFT      0u
+#define KRL_SMP_SLOT_ENABLE_MASK       0x00000001u
+#define KRL_SMP_SLOT_LOG2_WIDTH_SHIFT  4u
+#define KRL_SMP_SLOT_LOG2_WIDTH_MASK   0x000000F0u
+#define KRL_SMP_SLOT_LOG2_HEIGHT_SHIFT 8u
+#define KRL_SMP_SLOT_LOG2_HEIGHT_MASK  0x00000F00u
+#define KRL_SMP_SLOT_LEVELS_SHIFT      12u
+#define KRL_SMP_SLOT_LEVELS_MASK       0x0000F000u
+#define KRL_SMP_SLOT_FORMAT_SHIFT      16u
+#define KRL_SMP_SLOT_FORMAT_MASK       0x00030000u
+#define KRL_SMP_SLOT_WRAP_U_SHIFT      18u
+#define KRL_SMP_SLOT_WRAP_U_MASK       0x000C0000u
+#define KRL_SMP_SLOT_WRAP_V_SHIFT      20u
+#define KRL_SMP_SLOT_WRAP_V_MASK       0x00300000u
+#define KRL_SMP_SLOT_ANISO_SHIFT       22u
+#define KRL_SMP_SLOT_ANISO_MASK        0x01C00000u
+#define KRL_SMP_SLOT_MIP_LINEAR_SHIFT  25u
+#define KRL_SMP_SLOT_MIP_LINEAR_MASK   0x02000000u
+#define KRL_SMP_SLOT_CTRL_RESET        0x00000000u
+
+#define KRL_SMP_LOG2_SIZE_MAX  12u
+#define KRL_SMP_LEVELS_MAX     13u
+#define KRL_SMP_ANISO_LOG2_MAX 4u
+
+#define KRL_SMP_FORMAT_R8     0x0u
+#define KRL_SMP_FORMAT_RG8    0x1u
+#define KRL_SMP_FORMAT_RGBA8  0x2u
+#define KRL_SMP_FORMAT_SRGBA8 0x3u
+
+#define KRL_SMP_WRAP_REPEAT 0x0u
+#define KRL_SMP_WRAP_MIRROR 0x1u
+#define KRL_SMP_WRAP_EDGE   0x2u
+#define KRL_SMP_WRAP_BORDER 0x3u
+
+/* SLOT_k_BASE_LO holds address bits 31:6, SLOT_k_BASE_HI address bits 47:32. Bits at and
+   above the build's address width read zero. */
+#define KRL_SMP_SLOT_BASE_LO_SHIFT 6u
+#define KRL_SMP_SLOT_BASE_LO_MASK  0xFFFFFFC0u
+#define KRL_SMP_SLOT_BASE_HI_SHIFT 0u
+#define KRL_SMP_SLOT_BASE_HI_MASK  0x0000FFFFu
+#define KRL_SMP_SLOT_BASE_ALIGN    64u
+
+/* Response status codes */
+#define KRL_SMP_ST_OK    0x0u
+#define KRL_SMP_ST_COORD 0x1u
+#define KRL_SMP_ST_SLOT  0x2u
+#define KRL_SMP_ST_FETCH 0x3u
+
+#endif /* KRL_SMP_REGS_H */
