@@ -484,7 +484,7 @@ module krl_smp_regs
       && slots_o[k].aniso_log2 <= AnisoMax);
     slot_levels_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slots_o[k].levels != '0 || ctrl_q[k] == '0);
+      (slots_o[k].levels != '0 || ctrl_q[k] == '0) && 32'(slots_o[k].levels) <= LevelsMax);
     slot_levels_max_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(slots_o[k].levels) <= 32'(slots_o[k].log2_width > slots_o[k].log2_height ?
