@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Yosys elaboration of every shipped build: no latch, combinational loop, undriven or multiply
-# driven net
+# Yosys elaboration of every shipped build and of the texture sampler: no latch, combinational
+# loop, undriven or multiply driven net
 set -uo pipefail
 out=${1:-build/elab}
 jobs=${ELAB_JOBS:-4}
@@ -8,12 +8,13 @@ mkdir -p "$out"
 export TMPDIR=/tmp
 
 elab_one() {
-  local out=$1 name=$2 cfg=$3
-  local files
-  files=$(grep -v '^rtl/macros/' rtl/krl.f | tr '\n' ' ')
+  local out=$1 name=$2 cfg=$3 list=$4 top=$5
+  local files define=
+  [ "$cfg" != - ] && define="-DKRL_CFG=$cfg"
+  files=$(grep -v '^rtl/macros/' "$list" | tr '\n' ' ')
   if yosys -q -l "$out/$name.log" -p "
-    read_slang -DSYNTHESIS -DKRL_CFG=$cfg --empty-blackboxes syn/macro_stubs.sv $files --top krl_top;
-    hierarchy -check -top krl_top;
+    read_slang -DSYNTHESIS $define --empty-blackboxes syn/macro_stubs.sv $files --top $top;
+    hierarchy -check -top $top;
     proc;
     flatten;
     opt_clean;
@@ -27,9 +28,15 @@ elab_one() {
 }
 export -f elab_one
 
-grep -vE '^\s*(#|$)' syn/builds.list |
-  xargs -P "$jobs" -L 1 bash -c 'elab_one "$0" "$1" "$2"' "$out" | tee "$out/verdicts.txt"
-builds=$(grep -cvE '^\s*(#|$)' syn/builds.list)
+# name, KRL_CFG define (- for none), file list and top
+{
+  grep -vE '^\s*(#|$)' syn/builds.list | sed 's|$| rtl/krl.f krl_top|'
+  echo "smp - rtl/krl_smp.f krl_smp_top"
+} >"$out/builds.txt"
+
+xargs -P "$jobs" -L 1 bash -c 'elab_one "$0" "$1" "$2" "$3" "$4"' "$out" <"$out/builds.txt" |
+  tee "$out/verdicts.txt"
+builds=$(wc -l <"$out/builds.txt")
 passed=$(grep -c 'passed$' "$out/verdicts.txt")
 if [ "$passed" -ne "$builds" ]; then
   echo "elab: FAILED ($passed of $builds builds passed)"
