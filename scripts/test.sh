@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Unit testbenches and the top-level tests of every shipped build, side by side, with one
-# closing count
+# Unit testbenches, the top-level tests of every shipped build and the texture sampler's
+# top-level tests, side by side, with one closing count
 set -uo pipefail
 out=${1:-build/test}
 mkdir -p "$out"
@@ -9,7 +9,8 @@ mkdir -p "$out"
 # builds run the latency test only, without the instrumentation, which coverage does not read.
 # The top-level builds run side by side in as many lanes as leave two jobs per core pair. The
 # two instrumented builds and the units are the longest chains, so the instrumented builds come
-# first with half the cores each, and the units run two at a time from eight cores up.
+# first with half the cores each, and the units run two at a time from eight cores up. The
+# sampler's suite takes the next lane, with two jobs and the coverage flags handed down.
 cores=$(nproc)
 lanes=$((cores / 2 - 1 > 1 ? cores / 2 - 1 : 1))
 export BUILD_JOBS=2 TEST_JOBS=2
@@ -19,10 +20,25 @@ units_pid=$!
 {
   echo "default - all"
   echo "min KrlCfgMin all"
+  echo "smp - sampler"
   grep -vE '^\s*(#|$)' syn/builds.list | grep -vE '^(default|min) ' | sed 's/$/ latency/'
 } | xargs -P "$lanes" -L 1 bash -c '
   name=$1 config=$2 tests=$3
   [ "$config" = - ] && config=
+  if [ "$tests" = sampler ]; then
+    log=$0/tests_$name.txt
+    if [ ! -x dv/smp_tb/run_tests.sh ]; then
+      echo "FAIL dv/smp_tb/run_tests.sh is missing or not executable" >"$log"
+      exit 0
+    fi
+    dv/smp_tb/run_tests.sh "$0/tb_$name" >"$log" 2>&1
+    status=$?
+    count=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
+    if [ "$status" -ne 0 ] && [[ "$count" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then
+      echo "0 passed, 1 failed (exit status $status with no failed test counted)" >>"$log"
+    fi
+    exit 0
+  fi
   if [ "$tests" = all ]; then
     tests=
     BUILD_JOBS=$WIDE_JOBS TEST_JOBS=$WIDE_JOBS
@@ -37,7 +53,7 @@ failed=0
 cat "$out/units.txt"
 passed=$((passed + $(grep -c '^PASS' "$out/units.txt")))
 failed=$((failed + $(grep -c '^FAIL' "$out/units.txt")))
-for build in $(grep -vE '^\s*(#|$)' syn/builds.list | cut -d' ' -f1); do
+for build in $(grep -vE '^\s*(#|$)' syn/builds.list | cut -d' ' -f1) smp; do
   echo "top-level tests, $build build:"
   sed 's/^/  /' "$out/tests_$build.txt"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/tests_$build.txt" | tail -1)
