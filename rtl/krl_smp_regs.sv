@@ -356,6 +356,7 @@ module krl_smp_regs
 
   // Invalidate command
   // The pulse comes from a flop, so the tags see it in the cycle after the write completes.
+  // Unstrobed bytes count as zero here and in STATUS, so a write without byte 0 does nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       invalidate_q <= 1'b0;
