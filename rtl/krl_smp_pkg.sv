@@ -113,7 +113,7 @@ package krl_smp_pkg;
     logic [LineAddrW-1:0] base_line;
     logic [LogSizeW-1:0]  log2_width;
     logic [LogSizeW-1:0]  log2_height;
-    logic [MipLevelW-1:0]    levels;
+    logic [MipLevelW-1:0] levels;
     krl_smp_format_e      format;
     krl_smp_wrap_e        wrap_u;
     krl_smp_wrap_e        wrap_v;
@@ -134,9 +134,9 @@ package krl_smp_pkg;
   } krl_smp_req_t;
 
   typedef struct packed {
-    logic [SmpIdW-1:0]            id;
-    krl_smp_status_e              status;
-    fp32_t [NumChannels-1:0]      color;  // [0] R to [3] A
+    logic [SmpIdW-1:0]       id;
+    krl_smp_status_e         status;
+    fp32_t [NumChannels-1:0] color;   // [0] R to [3] A
   } krl_smp_rsp_t;
 
   // Fields every quad carries to the filter
@@ -153,25 +153,25 @@ package krl_smp_pkg;
   // One step of a probe's position along one axis, in 2^-16 texels of level 0 before the
   // level's shift: sign * mant * 2^(exp + log2 of the level's size)
   typedef struct packed {
-    logic                        neg;
-    logic [StepMantW-1:0]        mant;
-    logic signed [StepExpW-1:0]  exp;
+    logic                       neg;
+    logic [StepMantW-1:0]       mant;
+    logic signed [StepExpW-1:0] exp;
   } krl_smp_step_t;
 
   // Probe generator to address unit
   typedef struct packed {
-    krl_smp_quad_tag_t           tag;
-    logic [MipLevelW-1:0]           level;
-    logic [LineAddrW-1:0]        base_line;
-    logic [LogSizeW-1:0]         log2_width;
-    logic [LogSizeW-1:0]         log2_height;
-    krl_smp_wrap_e               wrap_u;
-    krl_smp_wrap_e               wrap_v;
-    logic signed [CenterW-1:0]   center_u;
-    logic signed [CenterW-1:0]   center_v;
-    logic signed [ProbeW-1:0]    probe;
-    krl_smp_step_t               step_u;
-    krl_smp_step_t               step_v;
+    krl_smp_quad_tag_t         tag;
+    logic [MipLevelW-1:0]      level;
+    logic [LineAddrW-1:0]      base_line;
+    logic [LogSizeW-1:0]       log2_width;
+    logic [LogSizeW-1:0]       log2_height;
+    krl_smp_wrap_e             wrap_u;
+    krl_smp_wrap_e             wrap_v;
+    logic signed [CenterW-1:0] center_u;
+    logic signed [CenterW-1:0] center_v;
+    logic signed [ProbeW-1:0]  probe;
+    krl_smp_step_t             step_u;
+    krl_smp_step_t             step_v;
   } krl_smp_probe_quad_t;
 
   // Texels of a quad in the order (x0, y0), (x0 + 1, y0), (x0, y0 + 1), (x0 + 1, y0 + 1)
@@ -186,28 +186,28 @@ package krl_smp_pkg;
 
   // Address unit to tags: the quad's lines by tag bank (tile parity)
   typedef struct packed {
-    krl_smp_quad_tag_t                      tag;
-    krl_smp_texel_map_t                     texels;
-    krl_smp_texel_e                         texel_size;
-    logic [NumBanks-1:0]                    line_valid;
-    logic [NumBanks-1:0][LineAddrW-1:0]     line_addr;
+    krl_smp_quad_tag_t                  tag;
+    krl_smp_texel_map_t                 texels;
+    krl_smp_texel_e                     texel_size;
+    logic [NumBanks-1:0]                line_valid;
+    logic [NumBanks-1:0][LineAddrW-1:0] line_addr;
   } krl_smp_addr_quad_t;
 
   // Tags to quad FIFO: the line slot that the quad references in each tag bank
   typedef struct packed {
-    krl_smp_quad_tag_t                 tag;
-    krl_smp_texel_map_t                texels;
-    logic [NumBanks-1:0]               line_valid;
-    logic [NumBanks-1:0][LineW-1:0]    line;
+    krl_smp_quad_tag_t              tag;
+    krl_smp_texel_map_t             texels;
+    logic [NumBanks-1:0]            line_valid;
+    logic [NumBanks-1:0][LineW-1:0] line;
   } krl_smp_quad_entry_t;
 
   // Data unit to filter
   typedef struct packed {
-    krl_smp_quad_tag_t                  tag;
-    logic [QuadTexels-1:0]              border;
-    logic [SubW-1:0]                    frac_u;
-    logic [SubW-1:0]                    frac_v;
-    logic [QuadTexels-1:0][TexelW-1:0]  texel;
+    krl_smp_quad_tag_t                 tag;
+    logic [QuadTexels-1:0]             border;
+    logic [SubW-1:0]                   frac_u;
+    logic [SubW-1:0]                   frac_v;
+    logic [QuadTexels-1:0][TexelW-1:0] texel;
   } krl_smp_texels_t;
 
   // Tags to fill unit: one line to read
@@ -219,10 +219,10 @@ package krl_smp_pkg;
 
   // Counter events
   typedef struct packed {
-    logic                    sample;
-    logic                    quad;
-    logic [BankW:0]          lookups;
-    logic [BankW:0]          misses;
+    logic sample;
+    logic           quad;
+    logic [BankW:0] lookups;
+    logic [BankW:0] misses;
   } krl_smp_events_t;
 
   // Format helpers

@@ -281,7 +281,9 @@ module krl_smp_top
 
   rsp_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o));
+      rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && rsp_o == $past(
+      rsp_o
+  ));
 
   ports_closed_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !req_ready_o && !rsp_valid_o && !arvalid_o
