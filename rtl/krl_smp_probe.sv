@@ -568,7 +568,7 @@ module krl_smp_probe
       quad_o.probe != ProbeW'(-int'(ProbesMax)) &&
       quad_o.probe <= signed'(ProbeW'(probe_last)) &&
       quad_o.probe >= -signed'(ProbeW'(probe_last)) &&
-      quad_o.probe[0] == (x_q.carry.probes_log2 == '0) && probe_idx_q <= probe_last);
+      quad_o.probe[0] == (x_q.carry.probes_log2 != '0) && probe_idx_q <= probe_last);
   probe_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     quad_take && !quad_last |=> quad_valid_o && !quad_o.tag.first &&
