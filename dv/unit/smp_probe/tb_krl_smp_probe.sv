@@ -10,6 +10,9 @@ module tb_krl_smp_probe
   localparam krl_smp_cfg_t Cfg = KrlSmpCfgDefault;
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned DrainLimit = 5000;
+  // Cycles from a handshake to the valid of the unit's output
+  localparam int unsigned ProbeLatency = 5;
+  localparam int unsigned AddrLatency = 7;
 
   typedef struct {
     krl_smp_addr_quad_t quad;
@@ -69,13 +72,19 @@ module tb_krl_smp_probe
 
   always @(posedge clk) req_ready_seen <= req_ready;
 
-  expect_t     expected       [$];
+  expect_t     expected         [$];
   int unsigned errors;
   int unsigned checked;
   int unsigned accepted;
   int unsigned issued;
   int unsigned expected_quads;
   int unsigned ready_percent;
+  int unsigned seen_screened;
+  int unsigned seen_no_line;
+  int unsigned seen_four_lines;
+  int unsigned seen_sixteen;
+  int unsigned seen_trilinear;
+  int unsigned seen_part_border;
   longint      cycle;
 
   function automatic void fail(string msg);
@@ -343,6 +352,12 @@ module tb_krl_smp_probe
     for (int b = 0; b < 4; b++) begin
       if (want.line_valid[b]) bad |= got.line_addr[b] != want.line_addr[b];
     end
+    if (want.tag.status != KrlSmpStOk) seen_screened++;
+    else if (want.line_valid == '0) seen_no_line++;
+    else if ($countones(want.line_valid) == 4) seen_four_lines++;
+    if (want.tag.first && want.tag.probes_log2 == 3'd4) seen_sixteen++;
+    if (want.tag.level_weight != 9'd256) seen_trilinear++;
+    if (want.texels.border != '0 && want.texels.border != '1) seen_part_border++;
     if (bad) begin
       fail($sformatf("quad %0d mismatch\n  got  %p\n  want %p", checked, got, want));
     end
@@ -482,6 +497,12 @@ module tb_krl_smp_probe
     int unsigned sent;
     int unsigned wait_cycles;
     errors = 0;
+    seen_screened = 0;
+    seen_no_line = 0;
+    seen_four_lines = 0;
+    seen_sixteen = 0;
+    seen_trilinear = 0;
+    seen_part_border = 0;
     checked = 0;
     accepted = 0;
     issued = 0;
@@ -495,8 +516,40 @@ module tb_krl_smp_probe
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Request ready is low in the first cycle after reset
+    // Request ready is low in the first cycle after reset, and a request presented then waits
     if (req_ready) fail("request ready in the first cycle after reset");
+    req = random_req();
+    req.slot = 4'(FootprintSlot);
+    req_valid = 1'b1;
+    out_ready = 1'b1;
+    @(posedge clk);
+    #1;
+    if (!req_ready) fail("request ready low in the second cycle after reset");
+
+    // Latency of a lone one-quad sample through both units
+    @(posedge clk);
+    #1;
+    req_valid   = 1'b0;
+    wait_cycles = 0;
+    while (!quad_valid) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (wait_cycles + 1 != ProbeLatency) begin
+      fail($sformatf("probe latency %0d, expected %0d", wait_cycles + 1, ProbeLatency));
+    end
+    wait_cycles = 0;
+    while (!out_valid) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (wait_cycles != AddrLatency) begin
+      fail($sformatf("address unit latency %0d, expected %0d", wait_cycles, AddrLatency));
+    end
+    repeat (20) @(posedge clk);
+    #1;
 
     sent = 0;
     ready_percent = 80;
@@ -534,6 +587,10 @@ module tb_krl_smp_probe
       fail($sformatf("%0d quads issued, %0d expected", issued, expected_quads));
     end
     $display("requests %0d, quads %0d checked, errors %0d", accepted, checked, errors);
+    $display("quads: %0d screened, %0d with no line, %0d with four lines, %0d trilinear,",
+             seen_screened, seen_no_line, seen_four_lines, seen_trilinear);
+    $display("  %0d partly on the border; %0d samples of 16 probes", seen_part_border,
+             seen_sixteen);
     if (errors == 0 && checked > 0) $display("PASS");
     else $display("FAIL");
     $finish;
