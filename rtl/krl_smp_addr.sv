@@ -2,7 +2,7 @@
 //
 // Every quad runs through the two axis pipelines and the level start in parallel, then we
 // place its four texels in their tiles, banks and line entries and gather its lines by tag
-// bank, so one quad leaves per clock, seven clocks after it enters. The stages load together
+// bank, so one quad leaves per clock, six clocks after it enters. The stages load together
 // whenever the output skid has room, which keeps the stall from the tags on one flop.
 module krl_smp_addr
   import krl_smp_pkg::*;
@@ -24,8 +24,8 @@ module krl_smp_addr
     output krl_smp_addr_quad_t out_o
 );
 
-  localparam int unsigned Stages = 6;  // before the output register
-  localparam int unsigned AxisStages = 5;
+  localparam int unsigned Stages = 5;  // before the output register
+  localparam int unsigned AxisStages = 4;
   localparam int unsigned CoordW = LogSizeMax;
   localparam int unsigned TileW = LogSizeMax - 2;
   localparam int unsigned LineOffsetW = 2 * TileW;
@@ -39,7 +39,7 @@ module krl_smp_addr
     krl_smp_texel_e    texel_size;
   } carry_t;
 
-  // Stage 6: texels placed, lines by tag bank before the start is added
+  // Stage 5: texels placed, lines by tag bank before the start is added
   typedef struct packed {
     krl_smp_quad_tag_t                    tag;
     krl_smp_texel_map_t                   texels;
@@ -112,7 +112,7 @@ module krl_smp_addr
     end
   end
 
-  // Stages 1 to 5: axes and level start
+  // Stages 1 to 4: axes and level start
   krl_smp_axis u_axis_u (
       .clk_i       (clk_i),
       .en_i        (advance),
@@ -158,7 +158,7 @@ module krl_smp_addr
       .start_line_o (start_line)
   );
 
-  // Stage 6: tiles, banks and entries of the texels (x0, y0), (x0 + 1, y0), (x0, y0 + 1)
+  // Stage 5: tiles, banks and entries of the texels (x0, y0), (x0 + 1, y0), (x0, y0 + 1)
   // and (x0 + 1, y0 + 1)
   assign status_ok = carry_q[AxisStages].tag.status == KrlSmpStOk;
   assign tile_w = smp_tile_log2_width(carry_q[AxisStages].texel_size);
@@ -208,7 +208,7 @@ module krl_smp_addr
     end
   end
 
-  // Stage 7: line addresses, which wrap at the top of the address space
+  // Stage 6: line addresses, which wrap at the top of the address space
   always_comb begin
     quad            = '0;
     quad.tag        = placed_q.tag;

@@ -22,7 +22,7 @@ module krl_smp_axis
     input logic signed   [   ProbeW-1:0] probe_i,
     input krl_smp_step_t                 step_i,
 
-    // Texels x0 and x0 + 1 after the wrap, five clocks later
+    // Texels x0 and x0 + 1 after the wrap, four clocks later
     output logic [LogSizeW-1:0] log2_level_o,
     output logic [  CoordW-1:0] coord_a_o,
     output logic [  CoordW-1:0] coord_b_o,
@@ -43,46 +43,37 @@ module krl_smp_axis
   localparam int unsigned MirrorW = CoordW + 1;
   localparam logic signed [CenterW-1:0] HalfTexel = CenterW'(1 << (SubW - 1));
 
-  // Stage 1: level size, shift of the step, centre in 1/256 texels before the half texel
+  // Stage 1: step in 2^-16 texels, centre X in 1/256 texels
   logic          [ LogSizeW-1:0] size_1_q;
-  logic          [   ShiftW-1:0] shift_1_q;
-  logic          [StepMantW-1:0] mant_1_q;
+  logic          [StepKeepW-1:0] step_1_q;
+  logic                          far_1_q;
   logic signed   [  CenterW-1:0] center_1_q;
   logic          [ProbeMagW-1:0] probe_mag_1_q;
   logic                          neg_1_q;
   krl_smp_wrap_e                 wrap_1_q;
 
-  // Stage 2: step in 2^-16 texels
+  // Stage 2: offset magnitude
   logic          [ LogSizeW-1:0] size_2_q;
-  logic          [StepKeepW-1:0] step_2_q;
+  logic          [ ProductW-1:0] offset_2_q;
   logic                          far_2_q;
   logic signed   [  CenterW-1:0] center_2_q;
-  logic          [ProbeMagW-1:0] probe_mag_2_q;
   logic                          neg_2_q;
   krl_smp_wrap_e                 wrap_2_q;
 
-  // Stage 3: offset magnitude
+  // Stage 3: position in 1/256 texels
   logic          [ LogSizeW-1:0] size_3_q;
-  logic          [ ProductW-1:0] offset_3_q;
+  logic signed   [  PosSubW-1:0] position_3_q;
   logic                          far_3_q;
-  logic signed   [  CenterW-1:0] center_3_q;
   logic                          neg_3_q;
   krl_smp_wrap_e                 wrap_3_q;
 
-  // Stage 4: position in 2^-16 texels
-  logic          [ LogSizeW-1:0] size_4_q;
-  logic signed   [  PosSubW-1:0] position_4_q;
-  logic                          far_4_q;
-  logic                          neg_4_q;
-  krl_smp_wrap_e                 wrap_4_q;
-
-  logic          [ LogSizeW-1:0] size_1;
-  logic          [   ShiftW-1:0] shift_1;
+  logic          [ LogSizeW-1:0] size;
+  logic          [   ShiftW-1:0] shift;
+  logic          [ StepExtW-1:0] step_full;
   // Bits below 1/256 texel only carry into the position
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed   [PositionW-1:0] position;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [ StepExtW-1:0] step_full;
   logic          [PositionW-1:0] offset_signed;
   logic signed   [PosTexelW-1:0] texel;
   logic          [   CoordW-1:0] size_mask;
@@ -97,16 +88,17 @@ module krl_smp_axis
   logic                          border_a;
   logic                          border_b;
 
-  // Stage 1
-  assign size_1  = log2_size_i > LogSizeW'(level_i) ? log2_size_i - LogSizeW'(level_i) : '0;
-  assign shift_1 = ShiftW'(23) - ShiftW'(step_i.exp) - ShiftW'(size_1);
+  // Stage 1: the step is mant * 2^(E + wl), shifted right from 2^23 above its place
+  assign size = log2_size_i > LogSizeW'(level_i) ? log2_size_i - LogSizeW'(level_i) : '0;
+  assign shift = ShiftW'(23) - ShiftW'(step_i.exp) - ShiftW'(size);
+  assign step_full = {step_i.mant, 23'b0} >> shift;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      size_1_q      <= size_1;
-      shift_1_q     <= shift_1;
-      mant_1_q      <= step_i.mant;
-      center_1_q    <= center_i >>> (LogSizeW'(LogSizeMax) - size_1);
+      size_1_q      <= size;
+      step_1_q      <= step_full[StepKeepW-1:0];
+      far_1_q       <= step_full[StepExtW-1:StepKeepW-1] != '0;
+      center_1_q    <= (center_i >>> (LogSizeW'(LogSizeMax) - size)) - HalfTexel;
       probe_mag_1_q <= probe_i[ProbeW-1] ? ProbeMagW'(-probe_i) : ProbeMagW'(probe_i);
       neg_1_q       <= step_i.neg ^ probe_i[ProbeW-1];
       wrap_1_q      <= wrap_i;
@@ -114,50 +106,35 @@ module krl_smp_axis
   end
 
   // Stage 2
-  assign step_full = {mant_1_q, 23'b0} >> shift_1_q;
-
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      size_2_q      <= size_1_q;
-      step_2_q      <= step_full[StepKeepW-1:0];
-      far_2_q       <= step_full[StepExtW-1:StepKeepW-1] != '0;
-      center_2_q    <= center_1_q - HalfTexel;
-      probe_mag_2_q <= probe_mag_1_q;
-      neg_2_q       <= neg_1_q;
-      wrap_2_q      <= wrap_1_q;
+      size_2_q   <= size_1_q;
+      offset_2_q <= ProductW'(probe_mag_1_q) * ProductW'(step_1_q);
+      far_2_q    <= far_1_q && probe_mag_1_q != '0;
+      center_2_q <= center_1_q;
+      neg_2_q    <= neg_1_q;
+      wrap_2_q   <= wrap_1_q;
     end
   end
 
-  // Stage 3
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      size_3_q   <= size_2_q;
-      offset_3_q <= ProductW'(probe_mag_2_q) * ProductW'(step_2_q);
-      far_3_q    <= far_2_q && probe_mag_2_q != '0;
-      center_3_q <= center_2_q;
-      neg_3_q    <= neg_2_q;
-      wrap_3_q   <= wrap_2_q;
-    end
-  end
-
-  // Stage 4: P = 256 X + c * step
-  assign offset_signed = PositionW'(offset_3_q) ^ {PositionW{neg_3_q}};
-  assign position = (PositionW'(center_3_q) <<< SubW) + signed'(offset_signed) +
-      PositionW'(neg_3_q);
+  // Stage 3: P = 256 X + c * step
+  assign offset_signed = PositionW'(offset_2_q) ^ {PositionW{neg_2_q}};
+  assign position = (PositionW'(center_2_q) <<< SubW) + signed'(offset_signed) +
+      PositionW'(neg_2_q);
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      size_4_q     <= size_3_q;
-      position_4_q <= position[PositionW-1:SubW];
-      far_4_q      <= far_3_q;
-      neg_4_q      <= neg_3_q;
-      wrap_4_q     <= wrap_3_q;
+      size_3_q     <= size_2_q;
+      position_3_q <= position[PositionW-1:SubW];
+      far_3_q      <= far_2_q;
+      neg_3_q      <= neg_2_q;
+      wrap_3_q     <= wrap_2_q;
     end
   end
 
-  // Stage 5: wrap
-  assign texel     = position_4_q[PosSubW-1:SubW];
-  assign size_mask = CoordW'((1 << size_4_q) - 1);
+  // Stage 4: wrap
+  assign texel     = position_3_q[PosSubW-1:SubW];
+  assign size_mask = CoordW'((1 << size_3_q) - 1);
 
   // Mirrored repeat reflects the odd periods, which is the complement of the low bits
   assign mirror_a  = MirrorW'(texel);
@@ -165,30 +142,30 @@ module krl_smp_axis
 
   // Clamp modes: beyond either edge for x0 and x0 + 1
   always_comb begin
-    if (far_4_q) begin
-      below_a = neg_4_q;
-      below_b = neg_4_q;
-      above_a = !neg_4_q;
-      above_b = !neg_4_q;
+    if (far_3_q) begin
+      below_a = neg_3_q;
+      below_b = neg_3_q;
+      above_a = !neg_3_q;
+      above_b = !neg_3_q;
     end else begin
       below_a = texel < 0;
       below_b = texel < -1;
-      above_a = texel >= PosTexelW'(1 << size_4_q);
-      above_b = texel >= PosTexelW'((1 << size_4_q) - 1);
+      above_a = texel >= PosTexelW'(1 << size_3_q);
+      above_b = texel >= PosTexelW'((1 << size_3_q) - 1);
     end
   end
 
   always_comb begin
     border_a = 1'b0;
     border_b = 1'b0;
-    unique case (wrap_4_q)
+    unique case (wrap_3_q)
       KrlSmpRepeat: begin
         coord_a = CoordW'(texel) & size_mask;
         coord_b = (CoordW'(texel) + 1'b1) & size_mask;
       end
       KrlSmpMirror: begin
-        coord_a = (mirror_a[size_4_q] ? ~CoordW'(mirror_a) : CoordW'(mirror_a)) & size_mask;
-        coord_b = (mirror_b[size_4_q] ? ~CoordW'(mirror_b) : CoordW'(mirror_b)) & size_mask;
+        coord_a = (mirror_a[size_3_q] ? ~CoordW'(mirror_a) : CoordW'(mirror_a)) & size_mask;
+        coord_b = (mirror_b[size_3_q] ? ~CoordW'(mirror_b) : CoordW'(mirror_b)) & size_mask;
       end
       KrlSmpEdge: begin
         coord_a = below_a ? '0 : above_a ? size_mask : CoordW'(texel);
@@ -205,12 +182,12 @@ module krl_smp_axis
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      log2_level_o <= size_4_q;
+      log2_level_o <= size_3_q;
       coord_a_o    <= coord_a;
       coord_b_o    <= coord_b;
       border_a_o   <= border_a;
       border_b_o   <= border_b;
-      frac_o       <= position_4_q[SubW-1:0];
+      frac_o       <= position_3_q[SubW-1:0];
     end
   end
 
@@ -218,12 +195,12 @@ module krl_smp_axis
 `ifndef SYNTHESIS
   coord_range_a :
   assert property (@(posedge clk_i) en_i && !$isunknown(
-      size_4_q
+      size_3_q
   ) |=> (border_a_o || coord_a_o <= (CoordW'(1) << log2_level_o) - 1'b1) &&
       (border_b_o || coord_b_o <= (CoordW'(1) << log2_level_o) - 1'b1));
   adjacent_a :
   assert property (@(posedge clk_i) en_i && !$isunknown(
-      size_4_q
+      size_3_q
   ) |=> border_a_o || border_b_o || coord_a_o == coord_b_o ||
       coord_b_o == ((coord_a_o + 1'b1) & ((CoordW'(1) << log2_level_o) - 1'b1)) ||
       coord_a_o == ((coord_b_o + 1'b1) & ((CoordW'(1) << log2_level_o) - 1'b1)));

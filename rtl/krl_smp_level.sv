@@ -4,7 +4,7 @@
 // tile counts of level 0 across and down. While both terms are positive the counts are
 // powers of four, then powers of two, then one line per level, so the lines before level l
 // are two bit masks and a small count. We form the masks from comparisons, add the count and
-// then the base, in stages that load together on en_i, and the start line leaves five clocks
+// then the base, in stages that load together on en_i, and the start line leaves four clocks
 // after the quad enters.
 module krl_smp_level
   import krl_smp_pkg::*;
@@ -53,7 +53,6 @@ module krl_smp_level
   // Stage 3 and 4: sums
   logic        [      MaskW:0] lines_3_q;
   logic        [LineAddrW-1:0] base_3_q;
-  logic        [LineAddrW-1:0] start_4_q;
 
   // Stage 1
   assign across = TileLogW'(log2_width_i) - TileLogW'(smp_tile_log2_width(texel_size_i));
@@ -99,15 +98,8 @@ module krl_smp_level
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       lines_3_q <= (MaskW + 1)'(mask_2_q) + (MaskW + 1)'(single_2_q);
-      base_3_q  <= base_2_q;
-      start_4_q <= base_3_q + LineAddrW'(lines_3_q);
-    end
-  end
-
-  // Stage 5, in step with the texel coordinates
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      start_line_o <= start_4_q;
+      base_3_q <= base_2_q;
+      start_line_o <= base_3_q + LineAddrW'(lines_3_q);
     end
   end
 

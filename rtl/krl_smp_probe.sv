@@ -1,9 +1,9 @@
 // Texture sampler probe generator
 //
 // We accept a request into a two-entry skid with a registered ready, capturing the slot's
-// fields with it, and work out the sample's constants in three stages: screening and the probe
-// count, then the probe level, the 2^x table product and the centre shift, then the level
-// pair and the wrapped centre. The expander holds one sample and issues its quads in order,
+// fields with it, and work out the sample's constants in two stages: screening, the probe
+// count and the 2^x table entry, then the probe level and its level pair, the step
+// mantissas and the wrapped centre. The expander holds one sample and issues its quads in order,
 // one per clock, probe by probe with the lower level first; every quad carries its own probe
 // offset, so nothing in the loop depends on the quad before it.
 module krl_smp_probe
@@ -121,17 +121,7 @@ module krl_smp_probe
     coord_split_t               v;
   } stage_a_t;
 
-  // Stage B: probe level, step mantissas, centre integers
-  typedef struct packed {
-    carry_t               carry;
-    logic [LevelPosW-1:0] level_pos;
-    krl_smp_step_t        step_u;
-    krl_smp_step_t        step_v;
-    coord_int_t           u;
-    coord_int_t           v;
-  } stage_b_t;
-
-  // Stage C and the expander: one sample
+  // Stage B and the expander: one sample
   typedef struct packed {
     carry_t                    carry;
     logic [MipLevelW-1:0]      level;
@@ -158,11 +148,8 @@ module krl_smp_probe
   stage_a_t                           a_q;
   stage_a_t                           a_next;
   logic                               b_valid_q;
-  stage_b_t                           b_q;
-  stage_b_t                           b_next;
-  logic                               c_valid_q;
-  sample_t                            c_q;
-  sample_t                            c_next;
+  sample_t                            b_q;
+  sample_t                            b_next;
   logic                               x_valid_q;
   sample_t                            x_q;
   logic            [   ProbeIdxW-1:0] probe_idx_q;
@@ -171,7 +158,6 @@ module krl_smp_probe
   logic                               main_free;
   logic                               a_load;
   logic                               b_load;
-  logic                               c_load;
   logic                               x_load;
   logic                               quad_take;
   logic                               quad_last;
@@ -192,9 +178,10 @@ module krl_smp_probe
   logic signed     [     LodExtW-1:0] lod_probe;
   logic signed     [     LodExtW-1:0] level_pos_low;
   logic signed     [     LodExtW-1:0] level_pos_max;
-
-  // Stage C signals
+  logic            [   LevelPosW-1:0] level_pos;
   logic            [   MipLevelW-1:0] level_nearest;
+  coord_int_t                         coord_u;
+  coord_int_t                         coord_v;
 
   // Request acceptance and slot capture
   assign accept = req_valid_i && ready_q;
@@ -220,8 +207,7 @@ module krl_smp_probe
   // Stage loads, each when empty or moving on
   assign quad_take = quad_valid_o && quad_ready_i;
   assign x_load = !x_valid_q || (quad_take && quad_last);
-  assign c_load = !c_valid_q || x_load;
-  assign b_load = !b_valid_q || c_load;
+  assign b_load = !b_valid_q || x_load;
   assign a_load = !a_valid_q || b_load;
   assign main_free = !main_valid_q || a_load;
 
@@ -378,41 +364,18 @@ module krl_smp_probe
   endfunction
 
   always_comb begin
-    b_next       = '0;
-    b_next.carry = a_q.carry;
     if (level_pos_low[LodExtW-1]) begin
-      b_next.level_pos = '0;
+      level_pos = '0;
     end else if (level_pos_low > level_pos_max) begin
-      b_next.level_pos = LevelPosW'(level_pos_max);
+      level_pos = LevelPosW'(level_pos_max);
     end else begin
-      b_next.level_pos = LevelPosW'(level_pos_low);
-    end
-    b_next.step_u.neg  = a_q.axis_u_neg;
-    b_next.step_u.mant = StepMantW'(a_q.axis_u_mag) * StepMantW'(a_q.table_value);
-    b_next.step_u.exp  = a_q.exp_base - StepExpW'(a_q.carry.probes_log2);
-    b_next.step_v.neg  = a_q.axis_v_neg;
-    b_next.step_v.mant = StepMantW'(a_q.axis_v_mag) * StepMantW'(a_q.table_value);
-    b_next.step_v.exp  = a_q.exp_base - StepExpW'(a_q.carry.probes_log2);
-    b_next.u           = coord_int(a_q.u);
-    b_next.v           = coord_int(a_q.v);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else if (b_load) begin
-      b_valid_q <= a_valid_q;
+      level_pos = LevelPosW'(level_pos_low);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (b_load && a_valid_q) begin
-      b_q <= b_next;
-    end
-  end
-
-  // Stage C: level pair and the reduced centre
-  assign level_nearest = b_q.level_pos[SubW+:MipLevelW] + MipLevelW'(b_q.level_pos[SubW-1]);
+  assign level_nearest = level_pos[SubW+:MipLevelW] + MipLevelW'(level_pos[SubW-1]);
+  assign coord_u = coord_int(a_q.u);
+  assign coord_v = coord_int(a_q.v);
 
   // floor(u' * 2^20) from floor(|u| * 2^20) mod 2^22, its sticky bit and the wrap mode
   function automatic logic signed [CenterW-1:0] center_reduce(coord_int_t coord,
@@ -437,34 +400,38 @@ module krl_smp_probe
   endfunction
 
   always_comb begin
-    c_next          = '0;
-    c_next.carry    = b_q.carry;
-    c_next.step_u   = b_q.step_u;
-    c_next.step_v   = b_q.step_v;
-    c_next.center_u = center_reduce(b_q.u, b_q.carry.wrap_u);
-    c_next.center_v = center_reduce(b_q.v, b_q.carry.wrap_v);
-    if (b_q.carry.mip_linear) begin
-      c_next.level      = b_q.level_pos[SubW+:MipLevelW];
-      c_next.level_frac = b_q.level_pos[SubW-1:0];
-      c_next.two_levels = b_q.level_pos[SubW-1:0] != '0 && b_q.carry.status == KrlSmpStOk;
+    b_next             = '0;
+    b_next.carry       = a_q.carry;
+    b_next.step_u.neg  = a_q.axis_u_neg;
+    b_next.step_u.mant = StepMantW'(a_q.axis_u_mag) * StepMantW'(a_q.table_value);
+    b_next.step_u.exp  = a_q.exp_base - StepExpW'(a_q.carry.probes_log2);
+    b_next.step_v.neg  = a_q.axis_v_neg;
+    b_next.step_v.mant = StepMantW'(a_q.axis_v_mag) * StepMantW'(a_q.table_value);
+    b_next.step_v.exp  = a_q.exp_base - StepExpW'(a_q.carry.probes_log2);
+    b_next.center_u    = center_reduce(coord_u, a_q.carry.wrap_u);
+    b_next.center_v    = center_reduce(coord_v, a_q.carry.wrap_v);
+    if (a_q.carry.mip_linear) begin
+      b_next.level      = level_pos[SubW+:MipLevelW];
+      b_next.level_frac = level_pos[SubW-1:0];
+      b_next.two_levels = level_pos[SubW-1:0] != '0 && a_q.carry.status == KrlSmpStOk;
     end else begin
-      c_next.level      = level_nearest;
-      c_next.level_frac = '0;
-      c_next.two_levels = 1'b0;
+      b_next.level      = level_nearest;
+      b_next.level_frac = '0;
+      b_next.two_levels = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-    end else if (c_load) begin
-      c_valid_q <= b_valid_q;
+      b_valid_q <= 1'b0;
+    end else if (b_load) begin
+      b_valid_q <= a_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (c_load && b_valid_q) begin
-      c_q <= c_next;
+    if (b_load && a_valid_q) begin
+      b_q <= b_next;
     end
   end
 
@@ -478,7 +445,7 @@ module krl_smp_probe
       probe_idx_q <= '0;
       upper_q     <= 1'b0;
     end else if (x_load) begin
-      x_valid_q   <= c_valid_q;
+      x_valid_q   <= b_valid_q;
       probe_idx_q <= '0;
       upper_q     <= 1'b0;
     end else if (quad_take) begin
@@ -492,8 +459,8 @@ module krl_smp_probe
   end
 
   always_ff @(posedge clk_i) begin
-    if (x_load && c_valid_q) begin
-      x_q <= c_q;
+    if (x_load && b_valid_q) begin
+      x_q <= b_q;
     end
   end
 
@@ -609,7 +576,7 @@ module krl_smp_probe
          center >= CenterClampLow && center <= CenterClampHigh));
   end
 
-  // Samples in flight: the skid, three stages and the expander
+  // Samples in flight: the skid, two stages and the expander
   int unsigned samples_in;
   int unsigned samples_out;
 
@@ -624,7 +591,7 @@ module krl_smp_probe
   end
 
   in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) samples_in - samples_out <= 6);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samples_in - samples_out <= 5);
 `endif
 
 endmodule

@@ -11,8 +11,8 @@ module tb_krl_smp_probe
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned DrainLimit = 5000;
   // Cycles from a handshake to the valid of the unit's output
-  localparam int unsigned ProbeLatency = 5;
-  localparam int unsigned AddrLatency = 7;
+  localparam int unsigned ProbeLatency = 4;
+  localparam int unsigned AddrLatency = 6;
 
   typedef struct {
     krl_smp_addr_quad_t quad;
