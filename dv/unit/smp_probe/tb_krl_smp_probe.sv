@@ -496,6 +496,7 @@ module tb_krl_smp_probe
   initial begin
     int unsigned sent;
     int unsigned wait_cycles;
+    bit reset_done;
     errors = 0;
     seen_screened = 0;
     seen_no_line = 0;
@@ -552,6 +553,7 @@ module tb_krl_smp_probe
     #1;
 
     sent = 0;
+    reset_done = 1'b0;
     ready_percent = 80;
     while (sent < Requests) begin
       @(posedge clk);
@@ -559,6 +561,23 @@ module tb_krl_smp_probe
       if (req_valid && req_ready_seen) begin
         req_valid = 1'b0;
         sent++;
+      end
+
+      // Reset once in mid-traffic, which drops every sample in flight
+      if (!reset_done && sent == Requests / 2 && expected.size() > 8) begin
+        reset_done = 1'b1;
+        rst_n = 1'b0;
+        req_valid = 1'b0;
+        expected.delete();
+        issued = 0;
+        expected_quads = 0;
+        @(posedge clk);
+        #1;
+        if (req_ready || quad_valid || out_valid) fail("valid or ready high in reset");
+        @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+        if (req_ready) fail("request ready in the first cycle after a reset");
       end
       if (sent % 2000 == 0) ready_percent = $urandom_range(20, 100);
       if ($urandom_range(199) == 0) begin
@@ -582,6 +601,7 @@ module tb_krl_smp_probe
     end
     repeat (10) @(posedge clk);
 
+    if (!reset_done) fail("the reset in mid-traffic never happened");
     if (expected.size() != 0) fail($sformatf("%0d quads never came out", expected.size()));
     if (issued != expected_quads) begin
       fail($sformatf("%0d quads issued, %0d expected", issued, expected_quads));
