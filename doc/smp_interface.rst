@@ -158,9 +158,10 @@ reads memory. A sample that reads a line marked with an error gets
 ``KrlSmpStFetch``. Every channel of a response whose status is not
 ``KrlSmpStOk`` is +0.0.
 
-``req_ready_o`` is low while the sampler expands an earlier sample into its
-quads (one clock per quad), and while the pipeline is stalled behind a quad
-that cannot enter the cache.
+The probe generator issues one quad per clock and holds up to four requests
+behind the sample it is expanding, so ``req_ready_o`` is low while those are
+full, and while the pipeline is stalled behind a quad that cannot enter the
+cache.
 
 Textures
 ========
@@ -203,6 +204,9 @@ Counting addresses in 64-byte lines, level l starts at line
 and texel (x, y) of level l is at byte
 
     64 · (start_l + (y >> th) · 2^(max(0, wl − tw)) + (x >> tw)) + s · ((y mod 2^th) · 2^tw + (x mod 2^tw)).
+
+Line addresses wrap modulo 2^(``addr_w`` − 6), so a texture that runs past
+the top of the address space continues at address 0.
 
 For example, a 4 × 2 RG8 texture with two levels at base 0x1000 has level 0
 in the line at 0x1000 (texel (3, 1) at byte 0x1000 + 2 · (8 + 3) = 0x1016)

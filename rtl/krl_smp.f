@@ -11,6 +11,8 @@ rtl/krl_smp_exp_table.sv
 rtl/krl_smp_srgb_table.sv
 rtl/krl_smp_regs.sv
 rtl/krl_smp_probe.sv
+rtl/krl_smp_axis.sv
+rtl/krl_smp_level.sv
 rtl/krl_smp_addr.sv
 rtl/krl_smp_tags.sv
 rtl/krl_smp_fill.sv
