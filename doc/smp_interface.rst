@@ -292,8 +292,9 @@ mirrored repeat modulo 2 · W_l · 2^16. The clamp modes keep P_k as it is. The
 probe's position is then p = ⌊P_k / 256⌋ in 1/256 texels, its texel
 x0 = ⌊p / 256⌋ and its fraction fx = p mod 256. The same steps with v, hl,
 H_l and ``wrap v`` give y0 and fy. For example, a repeat texture 4096 wide
-with u = 2^41 has u' = 0, X = −128 and, for one probe, x0 = −1 and fx = 128,
-so texels 4095 and 0 are blended half and half.
+with u = 2^41 has u' = 0, X = −128 and, for one probe, P reduced to
+2^28 − 2^15, so x0 = 4095 and fx = 128, and texels 4095 and 0 are blended
+half and half.
 
 Quad
 ----
