@@ -8,14 +8,18 @@ package krl_smp_model_pkg;
   function automatic krl_smp_slot_t smp_limit_slot(krl_smp_slot_t raw,
                                                    int unsigned addr_w = SmpAddrMaxW);
     krl_smp_slot_t slot = raw;
+    int unsigned   width_log2;
+    int unsigned   height_log2;
     int unsigned   level_max;
 
-    if (slot.log2_width > LogSizeMax) slot.log2_width = LogSizeW'(LogSizeMax);
-    if (slot.log2_height > LogSizeMax) slot.log2_height = LogSizeW'(LogSizeMax);
-    level_max = (slot.log2_width > slot.log2_height ? slot.log2_width : slot.log2_height) + 1;
+    width_log2 = 32'(slot.log2_width) > LogSizeMax ? LogSizeMax : 32'(slot.log2_width);
+    height_log2 = 32'(slot.log2_height) > LogSizeMax ? LogSizeMax : 32'(slot.log2_height);
+    slot.log2_width = LogSizeW'(width_log2);
+    slot.log2_height = LogSizeW'(height_log2);
+    level_max = (width_log2 > height_log2 ? width_log2 : height_log2) + 1;
     if (slot.levels == 0) slot.levels = 1;
-    if (slot.levels > level_max) slot.levels = MipLevelW'(level_max);
-    if (slot.aniso_log2 > AnisoLog2Max) slot.aniso_log2 = AnisoW'(AnisoLog2Max);
+    if (32'(slot.levels) > level_max) slot.levels = MipLevelW'(level_max);
+    if (32'(slot.aniso_log2) > AnisoLog2Max) slot.aniso_log2 = AnisoW'(AnisoLog2Max);
 
     // Base bits at and above addr_w read zero
     for (int bit_index = 0; bit_index < LineAddrW; bit_index++)
@@ -91,7 +95,7 @@ package krl_smp_model_pkg;
     longint unsigned bytes = smp_texture_bytes(slot);
     beat_t beat;
 
-    for (longint unsigned offset = 0; offset < bytes; offset += BeatBytes) begin
+    for (longint unsigned offset = 0; offset < bytes; offset += 64'(BeatBytes)) begin
       for (int word = 0; word < BeatWords; word++) beat[32*word+:32] = $urandom;
       mem.beats[mem.beat_index(AddrW'(first+offset))] = beat;
     end
@@ -142,7 +146,7 @@ package krl_smp_model_pkg;
   // Centre X of a level in 1/256 texels, with the wrap mode's reduction of u
   function automatic longint smp_center(fp32_t u, krl_smp_wrap_e wrap, int unsigned size_log2);
     int shift = size_log2 + SubW;
-    int unsigned exponent = u[30:23];
+    int unsigned exponent = 32'(u[30:23]);
     bit above_two = exponent > 128 || (exponent == 128 && u[22:0] != 0);
     bit above_one = exponent > 127 || (exponent == 127 && u[22:0] != 0);
     longint scaled;
@@ -167,10 +171,10 @@ package krl_smp_model_pkg;
   // Half step in 2^-16 texels, rounded toward zero
   function automatic longint smp_half_step(logic signed [SmpAxisW-1:0] axis, longint exp_entry,
                                            int shift);
-    longint magnitude = (axis < 0 ? -longint'(axis) : longint'(axis)) * exp_entry;
-    if (shift >= 0) magnitude = magnitude << shift;
-    else magnitude = magnitude >> (-shift);
-    return axis < 0 ? -magnitude : magnitude;
+    longint scaled_axis = (axis < 0 ? -longint'(axis) : longint'(axis)) * exp_entry;
+    if (shift >= 0) scaled_axis = scaled_axis << shift;
+    else scaled_axis = scaled_axis >> (-shift);
+    return axis < 0 ? -scaled_axis : scaled_axis;
   endfunction
 
   // Texel coordinate after wrapping; border set outside a clamp-to-border level
@@ -279,8 +283,8 @@ package krl_smp_model_pkg;
       smp_position(quad.center_y, quad.step_v, quad.offset, slot.wrap_v, hl, quad.position_y,
                    quad.y0, quad.fy);
       for (int i = 0; i < 2; i++) begin
-        quad.tx[i] = smp_wrap_texel(quad.x0 + i, slot.wrap_u, wl, quad.border_x[i]);
-        quad.ty[i] = smp_wrap_texel(quad.y0 + i, slot.wrap_v, hl, quad.border_y[i]);
+        quad.tx[i] = smp_wrap_texel(quad.x0 + 64'(i), slot.wrap_u, wl, quad.border_x[i]);
+        quad.ty[i] = smp_wrap_texel(quad.y0 + 64'(i), slot.wrap_v, hl, quad.border_y[i]);
       end
       quads.push_back(quad);
     endfunction
@@ -296,8 +300,8 @@ package krl_smp_model_pkg;
       // Probe count
       n = 0;
       if (lod > lod_minor) begin
-        n = int'(smp_floor_div(lod - lod_minor + 255, 256));
-        if (n > slot.aniso_log2) n = slot.aniso_log2;
+        n = int'(smp_floor_div(longint'(lod) - longint'(lod_minor) + 255, 256));
+        if (n > 32'(slot.aniso_log2)) n = 32'(slot.aniso_log2);
       end
 
       // Probe level
@@ -308,8 +312,8 @@ package krl_smp_model_pkg;
 
       // Step exponent and exp_entry entry
       q = lod - 256 * int'(n) + 128 * odd;
-      qi = int'(smp_floor_div(q, 256));
-      qf = int'(smp_mod(q, 256));
+      qi = int'(smp_floor_div(64'(q), 256));
+      qf = int'(smp_mod(64'(q), 256));
       e = qi - (sizes + odd) / 2 - 15;
       exp_entry = smp_exp_table(qf);
 
@@ -347,22 +351,23 @@ package krl_smp_model_pkg;
     function automatic void texel_codes(krl_memory mem, krl_smp_model_quad quad, int texel,
                                         output longint codes[NumChannels]);
       longint unsigned address;
-      logic [7:0] bytes[4];
+      longint bytes[4];
 
       foreach (codes[c]) codes[c] = 0;
       if (quad.border(texel)) return;
       address = smp_texel_address(slot, quad.level, quad.texel_x(texel), quad.texel_y(texel));
       for (int b = 0; b < 4; b++)
-      bytes[b] = b < smp_texel_bytes(slot.format) ? mem.read_byte(AddrW'(address + b)) : 8'd0;
+      bytes[b] = b < smp_texel_bytes(slot.format) ?
+          longint'(mem.read_byte(AddrW'(address + 64'(b)))) : 0;
       case (slot.format)
         KrlSmpR8: codes = '{bytes[0], 0, 0, 255};
         KrlSmpRg8: codes = '{bytes[0], bytes[1], 0, 255};
         KrlSmpRgba8: codes = '{bytes[0], bytes[1], bytes[2], bytes[3]};
         default:
         codes = '{
-            smp_srgb_table(bytes[0]),
-            smp_srgb_table(bytes[1]),
-            smp_srgb_table(bytes[2]),
+            smp_srgb_table(32'(bytes[0])),
+            smp_srgb_table(32'(bytes[1])),
+            smp_srgb_table(32'(bytes[2])),
             bytes[3]
         };
       endcase
