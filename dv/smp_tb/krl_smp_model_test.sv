@@ -284,7 +284,8 @@ module krl_smp_model_test;
   // 1x1 textures
   task automatic test_one_texel();
     krl_smp_slot_t slot = make_slot(0, 0, 1, KrlSmpRgba8, KrlSmpRepeat, KrlSmpMirror);
-    krl_smp_req_t  req = make_req(32'h3e99_999a, 32'h3f33_3333, 2000, 1000, 9000, -7000);
+    krl_smp_req_t req = make_req(32'h3e99_999a, 32'h3f33_3333, 2000, 1000, 9000, -7000);
+    longint unsigned lines[$];
 
     mem = new();
     put(slot, 0, 0, 0, 32'h8033_00ff);
@@ -294,6 +295,8 @@ module krl_smp_model_test;
     expect_color("1x1 repeat", slot, req, KrlSmpStOk, F1, F0, F02, 32'h3f00_8081);
     check_value(smp_quads(slot, req), 16, "1x1 quads");
     check_value(smp_lookups(slot, req), 16, "1x1 lookups");
+    smp_lines(slot, req, lines);
+    check(lines.size() == 1 && lines[0] == 64'h40, $sformatf("1x1 lines %p", lines));
 
     // Border: u = 1/4 gives X = 64 - 128, so x0 = -1 (border) and texel 0 with fx = 192.
     // 0.75 of each channel: 0.75, 0, 0.15, 96/255 = 2^-2 * 1.10000001 10000001 1... rounded up.
