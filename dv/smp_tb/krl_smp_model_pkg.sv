@@ -123,7 +123,7 @@ package krl_smp_model_pkg;
     return a - b * smp_floor_div(a, b);
   endfunction
 
-  // floor(u * 2^shift) for an FP32 u of at most 2^(62 - shift) in magnitude
+  // floor(u * 2^shift) for an FP32 u below 2^24 in magnitude
   function automatic longint smp_fp32_floor_scaled(fp32_t u, int shift);
     longint mant;
     int exponent;
