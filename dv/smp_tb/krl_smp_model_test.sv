@@ -391,6 +391,10 @@ module krl_smp_model_test;
     // add to 3568, so the value is 3568 / 32 / 255 = 223/510 = 2^-2 * 1.1011111 11011111 ...
     expect_color("clamped footprint", slot, req, KrlSmpStOk, 32'h3edf_dfe0, F0, F0, F1);
 
+    // Centred at u = 1/2 the probes pair off as x and 4095 - x, whose values add to 255
+    expect_color("clamped footprint, centre 1/2", slot, make_req(UHalf, UHalf, 5248, 4224, 16384, 0
+                 ), KrlSmpStOk, F05, F0, F0, F1);
+
     // x0 = 7 mod 8 for every probe, so each quad straddles two tiles, all 32 different
     smp_lines(slot, req, lines);
     check_value(lines.size(), 32, "clamped footprint lines");
@@ -560,6 +564,25 @@ module krl_smp_model_test;
                                                   -128,
                     {label, " Y"});
         slot = make_slot(12, 0, 1, KrlSmpR8, modes[m], modes[m]);
+      end
+    end
+
+    // With 16 probes, a huge u samples exactly as its reduced value: 0 for repeat and mirror,
+    // 2 or -1 for the clamps
+    mem = new();
+    foreach (modes[m]) begin
+      krl_smp_slot_t slot = make_slot(12, 0, 1, KrlSmpRgba8, modes[m], modes[m], 4);
+      smp_write_texture(mem, slot);
+      foreach (huge[i]) begin
+        fp32_t reduced = modes[m] == KrlSmpRepeat || modes[m] == KrlSmpMirror ? 32'h0000_0000 :
+            huge[i][31] ? 32'hbf80_0000 : 32'h4000_0000;
+        krl_smp_req_t req = make_req(huge[i], UHalf, 3000, 2000, 11000, 0);
+        krl_smp_rsp_t seen = smp_expect(slot, req, mem);
+        krl_smp_rsp_t expected = smp_expect(
+            slot, make_req(reduced, UHalf, 3000, 2000, 11000, 0), mem
+        );
+        check(seen == expected && smp_quads(slot, req) == 16, $sformatf(
+              "16 probes at u %h, %s: %h, expected %h", huge[i], modes[m].name(), seen, expected));
       end
     end
 
