@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Builds the line fill unit testbench with Verilator and runs it on fixed seeds.
+# Usage: dv/unit/smp_fill/run.sh [build folder]
+set -euo pipefail
+
+out=$(realpath -m "${1:-build/unit/smp_fill}")
+cd "$(dirname "$0")/../../.."
+seeds=${SEEDS:-"1 2 3"}
+mkdir -p "$out"
+
+files=(
+  "rtl/krl_pkg.sv"
+  "rtl/krl_smp_pkg.sv"
+  "rtl/krl_fifo.sv"
+  "rtl/krl_lowest_set.sv"
+  "rtl/krl_rr_pick.sv"
+  "rtl/krl_smp_fill.sv"
+  "dv/unit/smp_fill/tb_krl_smp_fill.sv"
+)
+
+# The default build, and a small one with 4 reads outstanding on 2 IDs
+builds="default:64:16 small:4:2"
+
+status=0
+for build in $builds; do
+  IFS=: read -r name reads ids <<<"$build"
+  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+    --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_smp_fill \
+    -GMaxReads="$reads" -GNumReadIds="$ids" "${files[@]}" >"$out/$name.build.log" 2>&1; then
+    tail -40 "$out/$name.build.log"
+    echo "FAIL build ($name)"
+    status=1
+    continue
+  fi
+
+  for seed in $seeds; do
+    log="$out/$name.seed$seed.log"
+    if timeout 600 "$out/$name/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$out/$name.seed$seed.dat" >"$log" 2>&1 &&
+      grep -q '^PASS$' "$log"; then
+      echo "PASS smp_fill $name seed $seed"
+    else
+      echo "FAIL smp_fill $name seed $seed: $(grep -m1 -E '%Error|FAIL' "$log" || echo 'no verdict')"
+      status=1
+    fi
+  done
+done
+exit $status
