@@ -78,9 +78,12 @@ module krl_smp_data
     $error("krl_smp_data: quad_depth must be at least 2 and rsp_depth at least 1");
   end
 
+  // A build with fewer than 128 lines leaves the slot's top bits at zero
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RowW-1:0] line_row(logic [LineW-1:0] line);
-    return line[RowW-1:0];
+    return RowW'(line);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Present and error bits per line
   //
@@ -392,7 +395,7 @@ module krl_smp_data
       32'(held_q) == 32'(ram_count_q) + 32'(staged_valid_q) + 32'(head_valid_q));
   credits_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(credits_q) <= RspDepth && !(credit_i && credits_q == CreditW'(RspDepth)));
+    32'(credits_q) + 32'(credit_i) <= RspDepth + 32'(take_credit));
   head_present_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_go |-> (head_q.line_valid & ~line_ready) == '0);

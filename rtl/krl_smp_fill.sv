@@ -334,6 +334,14 @@ module krl_smp_fill
   // Assertions
 `ifndef SYNTHESIS
   localparam int unsigned BankLines = NumLines / NumBanks;
+  localparam int unsigned RowW = $clog2(NumLines);
+
+  // A build with fewer than 128 lines leaves the slot's top bits at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RowW-1:0] line_row(logic [LineW-1:0] line);
+    return RowW'(line);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lines queued or in flight, and reads accepted on AR
   logic [NumLines-1:0] line_busy_q;
@@ -346,11 +354,11 @@ module krl_smp_fill
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (fill_push_i[bank]) begin
-          line_busy_q[fill_req_i[bank].line] <= 1'b1;
+          line_busy_q[line_row(fill_req_i[bank].line)] <= 1'b1;
         end
       end
       if (done) begin
-        line_busy_q[beat_line] <= 1'b0;
+        line_busy_q[line_row(beat_line)] <= 1'b0;
       end
       axi_reads_q <= axi_reads_q + 32'(ar_fire) - 32'(done);
     end
@@ -362,7 +370,9 @@ module krl_smp_fill
       fill_push_i[bank] |-> 32'(fill_req_i[bank].line) / BankLines == bank);
     push_line_idle_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_push_i[bank] |-> !line_busy_q[fill_req_i[bank].line]);
+      fill_push_i[bank] |-> !line_busy_q[line_row(
+        fill_req_i[bank].line
+    )]);
     push_size_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_push_i[bank] |-> fill_req_i[bank].texel_size inside {KrlSmpTexel1, KrlSmpTexel2,
@@ -383,7 +393,9 @@ module krl_smp_fill
       {arid_o, araddr_o, arlen_o, arsize_o, arburst_o, arlock_o, arcache_o, arprot_o, arqos_o}
   ));
   ar_line_busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_o |-> line_busy_q[ar_q.line]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_o |-> line_busy_q[line_row(
+      ar_q.line
+  )]);
   id_fifo_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !id_full[ar_id]);
   reads_range_a :
@@ -405,7 +417,9 @@ module krl_smp_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_q |-> beat_last_q == beat_second);
   done_line_busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> line_busy_q[beat_line]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> line_busy_q[line_row(
+      beat_line
+  )]);
 
   for (genvar id = 0; id < NumIds; id++) begin : gen_id_checks
     burst_open_a :
