@@ -124,8 +124,8 @@ module krl_smp_fill
   logic                           ar_free;
   logic                           ar_fire;
   logic                           pick_found;
-  logic              [       1:0] pick_bank;
-  logic              [       1:0] rr_ptr_q;
+  logic              [ BankW-1:0] pick_bank;
+  logic              [ BankW-1:0] rr_ptr_q;
   logic                           issue;
   logic                           done;
   logic              [ReadsW-1:0] reads_q;

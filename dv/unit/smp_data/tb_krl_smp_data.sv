@@ -624,7 +624,10 @@ module tb_krl_smp_data
     set_knobs(70, 60, 10, 10, 30, 60, 60, 30);
     run(500);
     apply_reset(3);
+    push_percent = 100;
     step();
+    if (!entry_push) fail("no quad pushed in the first cycle after reset");
+    push_percent = 70;
     run(500);
     drain();
   endtask
