@@ -429,6 +429,12 @@ module krl_smp_data
 
   // Texels that share a data bank are one texel
   for (genvar a = 0; a < QuadTexels; a++) begin : gen_texel_checks
+    texel_entry_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q && texel_read[a] |->
+        32'(head_q.texels.entry[a]) < (BankRowW / ByteW >> smp_texel_size(
+        head_q.tag.format
+    )));
     texel_line_valid_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid_q && head_q.tag.status == KrlSmpStOk && !head_q.texels.border[a] |->
