@@ -264,10 +264,10 @@ package krl_smp_pkg;
     return cfg.num_slots > 1 ? $clog2(cfg.num_slots) : 1;
   endfunction
 
-  // A reference is held per quad and line, so a line has at most one per quad in the FIFO,
-  // plus the quad at the tags
+  // A reference is held per quad and line: one per quad in the FIFO, one for the quad at the
+  // tags and one for the quad whose release is on its way back
   function automatic int unsigned smp_ref_w(krl_smp_cfg_t cfg);
-    return $clog2(cfg.quad_depth + 2);
+    return $clog2(cfg.quad_depth + 3);
   endfunction
 
 endpackage
