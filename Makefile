@@ -1,6 +1,7 @@
 # Krump-LOD build and check targets
 
 BUILD ?= build
+SYNTH_TOP ?= krl_top
 SHELL := bash
 export TMPDIR := /tmp
 
@@ -55,8 +56,9 @@ formal:
 	formal/run.sh $(BUILD)/formal
 	formal/eqy/run.sh $(BUILD)/formal/eqy
 
+# SYNTH_TOP picks the top, e.g. make synth SYNTH_TOP=krl_smp_top BUILD=build/smp
 synth:
-	syn/synth.sh $(BUILD)/synth
+	SYNTH_TOP=$(SYNTH_TOP) syn/synth.sh $(BUILD)/synth
 
 pnr:
 	syn/pnr.sh $(BUILD)/pnr

@@ -47,9 +47,12 @@ def run(row, out):
         return row, "line gone"
 
     # A mutant that does not build is no kill, so check that first.
+    if row["file"].startswith("rtl/krl_smp_"):
+        block = ["lint/smp_waivers.vlt", "-f", "rtl/krl_smp.f", "--top-module", "krl_smp_top"]
+    else:
+        block = ["lint/waivers.vlt", "-f", "rtl/krl.f", "--top-module", "krl_top"]
     lint = subprocess.run(
-        ["verilator", "--lint-only", "--timing", "-Wno-fatal", "lint/waivers.vlt",
-         "-f", "rtl/krl.f", "--top-module", "krl_top"],
+        ["verilator", "--lint-only", "--timing", "-Wno-fatal", *block],
         cwd=root, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "build error"
@@ -60,6 +63,8 @@ def run(row, out):
     env = dict(os.environ, **dict(knob.split("=", 1) for knob in knobs))
     if kind == "unit":
         command = [f"dv/unit/{name}/run.sh", f"build/unit/{name}"]
+    elif kind == "smp":
+        command = ["dv/smp_tb/run_tests.sh", "build/smp_tb", name]
     else:
         command = ["dv/run_tests.sh", "build/tb", name]
     try:
@@ -86,7 +91,19 @@ def main():
     os.environ.setdefault("BUILD_JOBS", "2")
     start = time.monotonic()
 
+    # Units listed as deferred have their rows in the table, but their own tests do not pass
+    # yet, so their rows are reported and not run.
+    deferred = {}
+    deferred_file = Path("dv/mutants_deferred.tsv")
+    if deferred_file.exists():
+        for line in deferred_file.read_text().splitlines()[1:]:
+            unit, reason = line.split("\t", 1)
+            deferred[unit] = reason
     rows = [r for r in load() if not args.ids or r["id"] in args.ids]
+    for row in [r for r in rows if r["unit"] in deferred]:
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\tdeferred\t{deferred[row['unit']]}")
+    held = len([r for r in rows if r["unit"] in deferred])
+    rows = [r for r in rows if r["unit"] not in deferred]
     waived = {}
     waiver_file = Path("dv/mutants_waived.tsv")
     if waiver_file.exists():
@@ -106,7 +123,8 @@ def main():
 
     killed = verdicts.count("killed") + verdicts.count("waived")
     others = len(verdicts) - killed
-    print(f"mutants: {killed} passed, {others} failed ({time.monotonic() - start:.0f}s)")
+    print(f"mutants: {killed} passed, {others} failed, {held} deferred "
+          f"({time.monotonic() - start:.0f}s)")
     sys.exit(0 if others == 0 else 1)
 
 

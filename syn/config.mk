@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for krl_top on ASAP7
+# OpenROAD flow configuration for Krump-LOD and the texture sampler on ASAP7
 
 KRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -9,8 +9,10 @@ export DESIGN_NICKNAME = krl_top
 # Sources
 # The simulation models of the register files stay out, because the flow takes
 # the macros from their LEF and Liberty views.
+# The sampler's modules come from its own file list.
+KRL_FILE_LIST = $(if $(filter krl_smp_%,$(DESIGN_NAME)),rtl/krl_smp.f,rtl/krl.f)
 export VERILOG_FILES = $(addprefix $(KRL_ROOT)/, \
-    $(filter-out rtl/macros/%,$(shell cat $(KRL_ROOT)/rtl/krl.f))) \
+    $(filter-out rtl/macros/%,$(shell cat $(KRL_ROOT)/$(KRL_FILE_LIST)))) \
     $(KRL_ROOT)/syn/macro_stubs.sv
 export SDC_FILE = $(KRL_ROOT)/syn/constraints.sdc
 

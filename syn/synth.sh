@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Full-size synthesis of krl_top in the OpenROAD flow, then timing at both corners
+# Full-size synthesis of a top (krl_top, or SYNTH_TOP) in the OpenROAD flow, then timing at both
+# corners
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -7,6 +8,7 @@ mkdir -p "${1:-build/synth}"
 out=$(cd "${1:-build/synth}" && pwd)
 export TMPDIR=/tmp
 cores=${NUM_CORES:-4}
+top=${SYNTH_TOP:-krl_top}
 report=$out/synth_report.txt
 rm -f "$report" "$out"/*.part "$out"/stat.json
 
@@ -26,10 +28,10 @@ done
 # default build needs more memory than a 24 GB machine has.
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" NUM_CORES="$cores"
-  SYNTH_HIERARCHICAL=1)
-results=$out/flow/results/asap7/krl_top/base
-reports=$out/flow/reports/asap7/krl_top/base
-logs=$out/flow/logs/asap7/krl_top/base
+  SYNTH_HIERARCHICAL=1 DESIGN_NAME="$top" DESIGN_NICKNAME="$top")
+results=$out/flow/results/asap7/$top/base
+reports=$out/flow/reports/asap7/$top/base
+logs=$out/flow/logs/asap7/$top/base
 netlist=$results/1_2_yosys.v
 
 flow_var() {
@@ -86,7 +88,7 @@ define_corners WC BC
 foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
 foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
 read_verilog $netlist
-link_design krl_top
+link_design $top
 read_sdc $root/syn/constraints.sdc
 
 # The reset net is unbuffered until placement, so only data pins are timed.
@@ -100,7 +102,7 @@ proc unit_of {start end} {
       return \$unit
     }
   }
-  return krl_top
+  return $top
 }
 
 foreach {corner check limit} {WC setup max BC hold min} {
@@ -175,14 +177,14 @@ foreach lib {$lib_files} {
   lappend lib_args -liberty \$lib
 }
 read_verilog $netlist
-hierarchy -check -top krl_top
-tee -q -o $out/stat.json stat -json -top krl_top {*}\$lib_args
+hierarchy -check -top $top
+tee -q -o $out/stat.json stat -json -top $top {*}\$lib_args
 EOF
 echo "synth: cells per module, log in $out/stat.log"
 if ! yosys -c "$out/stat.tcl" >"$out/stat.log" 2>&1; then
   fail "Yosys could not count the netlist's cells (see $out/stat.log)"
 fi
-if ! python3 "$root/syn/cell_table.py" "$out/stat.json" >"$out/cells.part"; then
+if ! python3 "$root/syn/cell_table.py" "$out/stat.json" "$top" >"$out/cells.part"; then
   fail "the cell table could not be made"
 fi
 
@@ -197,7 +199,7 @@ hold_wns=$(sed -n '1s/.*WNS \([-0-9.]*\) ps.*/\1/p' "$out/hold.part")
 setup_result=$(awk -v slack="$setup_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pass") }')
 hold_result=$(awk -v slack="$hold_wns" 'BEGIN { print (slack < 0 ? "FAIL" : "pass") }')
 {
-  echo "krl_top synthesis, ASAP7, clk_i at 2500 ps"
+  echo "$top synthesis, ASAP7, clk_i at 2500 ps"
   echo "Flow synthesis took about $flow_minutes minutes with a peak of $flow_peak_mb MB. Timing is before placement,"
   echo "with an ideal clock, no wire load and no path from rst_ni."
   echo
