@@ -99,11 +99,13 @@ module tb_krl_smp_tags
   bit                                  slot_present         [   Lines];
   longint                              slot_alloc_cycle     [   Lines];
   int unsigned                         slot_allocs          [   Lines];
+  longint                              slot_release_cycle   [   Lines];
   loss_t                               lost                 [   key_t];
 
   // Quads accepted and not yet pushed, the quad FIFO and the fill unit
   krl_smp_addr_quad_t                  expected             [       $];
   longint                              accept_cycle         [       $];
+  logic                [ NumBanks-1:0] fresh_at_accept      [       $];
   krl_smp_quad_entry_t                 fifo                 [       $];
   int unsigned                         fill_queue           [NumBanks] [$];
   read_t                               reads                [       $];
@@ -142,6 +144,7 @@ module tb_krl_smp_tags
   int unsigned                         allocs;
   int unsigned                         hit_prev_alloc;
   int unsigned                         miss_after_loss      [       3];
+  int unsigned                         miss_since_accept    [       3];
   int unsigned                         hit_at_loss;
   int unsigned                         full_set_cycles;
   int unsigned                         fill_full_cycles;
@@ -151,6 +154,8 @@ module tb_krl_smp_tags
   int unsigned                         invalidates;
   longint                              lookups_total;
   longint                              misses_total;
+  longint                              lookups_lost;
+  longint                              misses_lost;
   logic                [      BankW:0] lookups_expected;
   logic                [      BankW:0] misses_expected;
   int                                  latency_min;
@@ -203,6 +208,17 @@ module tb_krl_smp_tags
     return 1'b1;
   endfunction
 
+  // A way that is unused or stale and has had no references for two clocks, which covers the
+  // clock that the tags take to apply a release
+  function automatic bit free_way_left(int unsigned bank, int unsigned set);
+    for (int unsigned w = 0; w < Ways; w++) begin
+      int unsigned s;
+      s = bank * BankLines + set * Ways + w;
+      if (!slot_fresh[s] && slot_count[s] == 0 && slot_release_cycle[s] < cycle - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void lose(int unsigned slot, loss_e reason);
     if (!slot_fresh[slot]) return;
     slot_fresh[slot] = 1'b0;
@@ -215,18 +231,23 @@ module tb_krl_smp_tags
       slot_count[s] = 0;
       slot_present[s] = 1'b0;
       slot_alloc_cycle[s] = -10;
+      slot_release_cycle[s] = -10;
     end
     lost.delete();
     dropped += expected.size();
     expected.delete();
     accept_cycle.delete();
+    fresh_at_accept.delete();
     fifo.delete();
     for (int unsigned b = 0; b < NumBanks; b++) fill_queue[b].delete();
     reads.delete();
     directed.delete();
     quad_held = 1'b0;
+    // Counts of the last push before a reset are cleared with it
+    lookups_lost += longint'(lookups_expected);
+    misses_lost += longint'(misses_expected);
     lookups_expected = '0;
-    misses_expected = '0;
+    misses_expected  = '0;
   endfunction
 
   function automatic bit model_idle();
@@ -339,6 +360,7 @@ module tb_krl_smp_tags
   // The entry pushed this cycle against the oldest accepted quad and the model's lines
   function automatic void check_push();
     krl_smp_addr_quad_t q;
+    logic [NumBanks-1:0] was_fresh;
     lookups_expected = '0;
     misses_expected  = '0;
     if (!entry_push) begin
@@ -355,6 +377,7 @@ module tb_krl_smp_tags
     if (int'(cycle - accept_cycle[0]) < latency_min) latency_min = int'(cycle - accept_cycle[0]);
     if (int'(cycle - accept_cycle[0]) > latency_max) latency_max = int'(cycle - accept_cycle[0]);
     void'(accept_cycle.pop_front());
+    was_fresh = fresh_at_accept.pop_front();
     if (entry.tag !== q.tag || entry.texels !== q.texels || entry.line_valid !== q.line_valid) begin
       fail("entry does not carry the oldest accepted quad");
     end
@@ -411,6 +434,10 @@ module tb_krl_smp_tags
                "bank %0d allocated slot %0d with %0d references", b, slot, slot_count[slot]));
         end
         if (lost.exists(key) && lost[key].cycle == cycle - 1) miss_after_loss[lost[key].reason]++;
+        if (was_fresh[b] && lost.exists(key)) miss_since_accept[lost[key].reason]++;
+        if (slot_fresh[slot] && free_way_left(b, slot_set(slot))) begin
+          fail($sformatf("bank %0d evicted slot %0d while its set has a free way", b, slot));
+        end
         lose(slot, LostEvict);
         slot_key[slot] = key;
         slot_fresh[slot] = 1'b1;
@@ -427,10 +454,12 @@ module tb_krl_smp_tags
 
   // Events of this cycle that come after the push
   function automatic void apply_events();
+    logic [NumBanks-1:0] now_fresh;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (release_valid[b]) begin
         if (slot_count[int'(release_line[b])] == 0) fail("testbench released an unreferenced line");
         else slot_count[int'(release_line[b])]--;
+        slot_release_cycle[int'(release_line[b])] = cycle;
         released++;
       end
     end
@@ -447,6 +476,10 @@ module tb_krl_smp_tags
     if (quad_valid && quad_ready) begin
       expected.push_back(quad);
       accept_cycle.push_back(cycle);
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        now_fresh[b] = quad.line_valid[b] && fresh_slot(b, key_of(quad, b)) >= 0;
+      end
+      fresh_at_accept.push_back(now_fresh);
       quad_held = 1'b0;
       accepted++;
     end
@@ -709,6 +742,7 @@ module tb_krl_smp_tags
     allocs = 0;
     hit_prev_alloc = 0;
     miss_after_loss = '{0, 0, 0};
+    miss_since_accept = '{0, 0, 0};
     hit_at_loss = 0;
     full_set_cycles = 0;
     fill_full_cycles = 0;
@@ -724,8 +758,12 @@ module tb_krl_smp_tags
     last_push = 0;
     release_now = 1'b0;
     for (int unsigned s = 0; s < Lines; s++) slot_allocs[s] = 0;
+    lookups_expected = '0;
+    misses_expected  = '0;
     model_reset();
     dropped = 0;
+    lookups_lost = 0;
+    misses_lost = 0;
     quad = '0;
     quad_valid = 1'b0;
     entry_full = 1'b0;
@@ -753,30 +791,40 @@ module tb_krl_smp_tags
     test_random("mixed", 30000, 2 * Ways * NumSets, NumSets, 70, 50, 20, 20, 5, 5);
     test_random("invalidates", 20000, 2 * Ways, 2, 80, 40, 10, 10, 10, 30);
     test_random("backpressure", 20000, Ways + 2, 2, 100, 30, 50, 50, 3, 3);
+    test_random("fill errors", 10000, 2 * Ways, 2, 100, 100, 0, 0, 40, 0);
     test_full_set();
     test_reset();
 
     $display("quads accepted %0d, pushed %0d, dropped at reset %0d", accepted, pushed, dropped);
     $display("lookups %0d (hits %0d, on pending lines %0d), allocations %0d, releases %0d",
              hits + allocs, hits, pending_hits, allocs, released);
-    $display("counted lookups %0d, misses %0d", lookups_total, misses_total);
+    $display(
+        "counted lookups %0d, misses %0d, cleared by a reset before they were counted %0d and %0d",
+        lookups_total, misses_total, lookups_lost, misses_lost);
     $display("failed fills %0d, invalidates %0d", failed_fills, invalidates);
     $display("hits on the previous quad's allocation %0d, in the cycle the line goes stale %0d",
              hit_prev_alloc, hit_at_loss);
     $display("misses a cycle after an eviction %0d, an invalidate %0d, a failed fill %0d",
              miss_after_loss[LostEvict], miss_after_loss[LostInvalidate],
              miss_after_loss[LostError]);
+    $display(
+        "misses on a key lost after its quad came in, by eviction %0d, invalidate %0d, failed fill %0d",
+        miss_since_accept[LostEvict], miss_since_accept[LostInvalidate],
+        miss_since_accept[LostError]);
     $display("stall cycles: set fully referenced %0d, fill queue full %0d, quad FIFO full %0d",
              full_set_cycles, fill_full_cycles, entry_full_cycles);
 
     if (accepted != pushed + dropped) fail("quads lost or duplicated");
-    if (lookups_total != longint'(hits) + longint'(allocs))
+    if (lookups_total + lookups_lost != longint'(hits) + longint'(allocs)) begin
       fail("lookup count differs from the model");
-    if (misses_total != longint'(allocs)) fail("miss count differs from the model");
+    end
+    if (misses_total + misses_lost != longint'(allocs)) fail("miss count differs from the model");
     if (hit_prev_alloc == 0) fail("no hit on the previous quad's allocation");
-    if (miss_after_loss[LostEvict] == 0) fail("no miss a cycle after its line was evicted");
-    if (miss_after_loss[LostInvalidate] == 0) fail("no miss a cycle after an invalidate");
-    if (miss_after_loss[LostError] == 0) fail("no miss a cycle after a failed fill");
+    if (miss_since_accept[LostEvict] == 0) fail("no miss on a key evicted after its quad came in");
+    if (miss_since_accept[LostInvalidate] == 0) begin
+      fail("no miss on a key invalidated after its quad came in");
+    end
+    if (miss_since_accept[LostError] == 0) fail("no miss on a key failed after its quad came in");
     if (pending_hits == 0 || full_set_cycles == 0 || fill_full_cycles == 0) begin
       fail("a stall or pending-hit case never occurred");
     end
