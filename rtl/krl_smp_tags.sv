@@ -97,7 +97,8 @@ module krl_smp_tags
   endfunction
 
   // Line state
-  key_t key_q[NumBanks][NumSets][NumWays];
+  // Packed, so that the keys stay flops and are not taken for a memory
+  key_t [NumBanks-1:0][NumSets-1:0][NumWays-1:0] key_q;
   logic [NumWays-1:0] valid_q[NumBanks][NumSets];
   logic [NumWays-1:0] valid_d[NumBanks][NumSets];
   logic [NumWays-1:0] stale_q[NumBanks][NumSets];
@@ -392,8 +393,12 @@ module krl_smp_tags
 
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (alloc[b]) begin
-        key_q[b][act_set_q[b]][victim[b]] <= act_key[b];
+      for (int unsigned s = 0; s < NumSets; s++) begin
+        for (int unsigned w = 0; w < NumWays; w++) begin
+          if (alloc[b] && act_set_q[b] == SetW'(s) && victim[b] == WayW'(w)) begin
+            key_q[b][s][w] <= act_key[b];
+          end
+        end
       end
     end
   end
@@ -499,6 +504,9 @@ module krl_smp_tags
         count_overflow_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
           taken && !released |-> count_q[b][s][w] != RefMax);
+        fill_error_referenced_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          fill_error_i && fill_error_line_i == Slot |-> count_q[b][s][w] != '0);
         key_in_set_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
           valid_q[b][s][w] |-> key_set == SetW'(s));
