@@ -7,6 +7,7 @@ rtl/krl_ram_1r1w_mask.sv
 rtl/krl_fifo.sv
 rtl/krl_lowest_set.sv
 rtl/krl_rr_pick.sv
+rtl/krl_fp_lzc.sv
 rtl/krl_smp_exp_table.sv
 rtl/krl_smp_srgb_table.sv
 rtl/krl_smp_regs.sv
@@ -17,5 +18,7 @@ rtl/krl_smp_addr.sv
 rtl/krl_smp_tags.sv
 rtl/krl_smp_fill.sv
 rtl/krl_smp_data.sv
+rtl/krl_smp_decode.sv
+rtl/krl_smp_round.sv
 rtl/krl_smp_filter.sv
 rtl/krl_smp_top.sv

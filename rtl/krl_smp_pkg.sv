@@ -32,9 +32,7 @@ package krl_smp_pkg;
   localparam int unsigned SmpIdW = 8;
   localparam int unsigned SlotW = 4;
   localparam int unsigned SmpLodW = 14;  // s5.8, as Krump-LOD's lod
-  localparam int unsigned SmpLodFracW = 8;
   localparam int unsigned SmpAxisW = 16;  // s1.14, as Krump-LOD's axis
-  localparam int unsigned SmpAxisFracW = 14;
   localparam int unsigned NumChannels = 4;
 
   // Slot fields
@@ -58,7 +56,6 @@ package krl_smp_pkg;
   localparam int unsigned ExpTableFracW = 16;
   localparam int unsigned ExpTableW = ExpTableFracW + 1;
   localparam int unsigned ExpTableIdxW = 8;
-  localparam int unsigned StepFracW = 16;
   localparam int unsigned StepMantW = SmpAxisW + ExpTableW - 1;  // |axis| * T, 32 bits
   localparam int unsigned StepExpW = 8;  // signed
 
