@@ -1,10 +1,9 @@
 // Sample sums to FP32 channels, rounded once
 //
 // Each channel's value is A / (2^24 * N * C). N and C = 65536 are powers of two, so those
-// channels only normalize A. For C = 255 we split A exactly into q = A / 255 and r = A mod 255,
-// because the binary expansion of A / 255 is then q followed by the byte r repeated forever.
-// Forty bits of that string hold the round bit of every value below 2^38, and the bits beyond
-// are zero exactly when r is, so the rounding to nearest even is exact with no tie to resolve.
+// channels only normalize A. For C = 255 we split A exactly into q = floor(A / 255) and
+// r = A mod 255, because A / 255 in binary is then q followed by the byte r repeated forever.
+// We keep q and five copies of r, normalize, and round to nearest even from the kept bits.
 module krl_smp_round
   import krl_pkg::*;
   import krl_smp_pkg::*;
@@ -35,11 +34,12 @@ module krl_smp_round
   localparam int unsigned WorkBytes = (WorkW + ByteW - 1) / ByteW;
   localparam int unsigned ByteSumW = ByteW + $clog2(WorkBytes + 1);
   localparam int unsigned QuotW = WorkW - ByteW + 1;
-  localparam int unsigned ChainW = 5 * ByteW;
+  localparam int unsigned ChainW = 5 * ByteW;  // q modulo 2^40
   localparam logic [ByteW-1:0] ByteOnes = '1;
 
   // Fixed-point value Z = A / C * 2^FracW, leading bits of q then r repeated
-  localparam int unsigned FracW = 5 * ByteW;
+  localparam int unsigned Copies = 5;
+  localparam int unsigned FracW = Copies * ByteW;
   localparam int unsigned ZW = QuotW + FracW;
   localparam int unsigned LinearScaleW = 16;
   localparam int unsigned ZCountW = $clog2(ZW + 1);
@@ -57,7 +57,7 @@ module krl_smp_round
     $error("krl_smp_round: sums are exact below 2^45 only");
   end
 
-  // Residue of A by 255 from its byte sum
+  // Residue of A by 255 from its byte sum, with 255 standing for zero
   function automatic logic [ByteW-1:0] residue(work_t sum);
     logic [WorkBytes*ByteW-1:0] padded;
     logic [ByteSumW-1:0] byte_sum;
@@ -70,7 +70,7 @@ module krl_smp_round
     end
     fold   = (ByteW + 1)'(byte_sum[ByteW-1:0]) + (ByteW + 1)'(byte_sum[ByteSumW-1:ByteW]);
     folded = fold[ByteW-1:0] + ByteW'(fold[ByteW]);
-    return folded == ByteOnes ? '0 : folded;
+    return folded;
   endfunction
 
   // Stage 1: residue and 257 A
@@ -104,6 +104,14 @@ module krl_smp_round
   end
 
   // Stage 2: 257 (r - A)
+  logic [NumChannels-1:0][ByteW-1:0] remainder;
+
+  always_comb begin
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      remainder[ch] = s1_residue_q[ch] == ByteOnes ? '0 : s1_residue_q[ch];
+    end
+  end
+
   logic                                s2_valid_q;
   work_t  [NumChannels-1:0]            s2_sum_q;
   logic   [NumChannels-1:0][ByteW-1:0] s2_residue_q;
@@ -124,8 +132,8 @@ module krl_smp_round
     if (s1_valid_q) begin
       for (int ch = 0; ch < NumChannels; ch++) begin
         s2_sum_q[ch]     <= s1_sum_q[ch];
-        s2_residue_q[ch] <= s1_residue_q[ch];
-        s2_chain_q[ch]   <= ChainW'({s1_residue_q[ch], s1_residue_q[ch]}) - s1_times257_q[ch];
+        s2_residue_q[ch] <= remainder[ch];
+        s2_chain_q[ch]   <= ChainW'({remainder[ch], remainder[ch]}) - s1_times257_q[ch];
       end
       s2_srgb_q        <= s1_srgb_q;
       s2_probes_log2_q <= s1_probes_log2_q;
@@ -135,27 +143,25 @@ module krl_smp_round
 
   // Stage 3: quotient and the fixed-point value
   // A - r is a multiple of 255, and 255 (1 + 2^8 + ... + 2^56) = 2^64 - 1, so
-  // q = 257 (r - A) (1 + 2^16 + 2^32) modulo 2^40 exactly.
+  // q = 257 (r - A) (1 + 2^16 + 2^32) modulo 2^40 exactly. A nonzero value has its leading one
+  // at bit 32 or above, so a whole copy of r always lies below the round bit and the sticky bit
+  // of the kept bits is that of the endless expansion.
   chain_t [NumChannels-1:0] quotient;
   fixed_t [NumChannels-1:0] fixed;
-  logic   [NumChannels-1:0] inexact;
 
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin
       quotient[ch] = s2_chain_q[ch] + (s2_chain_q[ch] << 2 * ByteW) + (s2_chain_q[ch] << 4 * ByteW);
       if (s2_srgb_q && ch < ColorChannels) begin
-        fixed[ch]   = ZW'(s2_sum_q[ch]) << (FracW - LinearScaleW);
-        inexact[ch] = 1'b0;
+        fixed[ch] = ZW'(s2_sum_q[ch]) << (FracW - LinearScaleW);
       end else begin
-        fixed[ch]   = {quotient[ch][QuotW-1:0], {5{s2_residue_q[ch]}}};
-        inexact[ch] = s2_residue_q[ch] != '0;
+        fixed[ch] = {quotient[ch][QuotW-1:0], {Copies{s2_residue_q[ch]}}};
       end
     end
   end
 
   logic                     s3_valid_q;
   fixed_t [NumChannels-1:0] s3_fixed_q;
-  logic   [NumChannels-1:0] s3_inexact_q;
   logic   [     AnisoW-1:0] s3_probes_log2_q;
   side_t                    s3_side_q;
 
@@ -170,7 +176,6 @@ module krl_smp_round
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_fixed_q       <= fixed;
-      s3_inexact_q     <= inexact;
       s3_probes_log2_q <= s2_probes_log2_q;
       s3_side_q        <= s2_side_q;
     end
@@ -194,7 +199,7 @@ module krl_smp_round
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin
       normal[ch]   = s3_fixed_q[ch] << zeros[ch];
-      sticky[ch]   = |normal[ch][GuardBit-1:0] || s3_inexact_q[ch];
+      sticky[ch]   = |normal[ch][GuardBit-1:0];
       exponent[ch] = ExpW'(ExpOffset) - ExpW'(zeros[ch]) - ExpW'(s3_probes_log2_q);
     end
   end
@@ -252,7 +257,7 @@ module krl_smp_round
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_checks
     residue_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid_q |-> s1_residue_q[ch] != ByteOnes);
+      s2_valid_q |-> s2_residue_q[ch] != ByteOnes);
     exponent_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && !s4_zero_q[ch] |-> exp_rounded[ch] > '0 && exp_rounded[ch] < ExpW'(Fp32ExpMax));
