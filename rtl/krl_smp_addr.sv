@@ -287,6 +287,27 @@ module krl_smp_addr
       in_i.probe != ProbeW'(-int'(ProbesMax)) &&
       in_shift_u >= 0 && in_shift_u <= 86 && in_shift_v >= 0 && in_shift_v <= 86);
 
+  // Axis results, checked here because the axis stages carry no valid
+  for (genvar axis = 0; axis < 2; axis++) begin : g_axis_checks
+    logic [CoordW-1:0] coord_a;
+    logic [CoordW-1:0] coord_b;
+    logic [CoordW-1:0] coord_mask;
+    logic border_a;
+    logic border_b;
+
+    assign coord_a = axis == 0 ? x_a : y_a;
+    assign coord_b = axis == 0 ? x_b : y_b;
+    assign coord_mask = (CoordW'(1) << (axis == 0 ? level_w : level_h)) - 1'b1;
+    assign border_a = axis == 0 ? x_border_a : y_border_a;
+    assign border_b = axis == 0 ? x_border_b : y_border_b;
+
+    adjacent_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[AxisStages] && !border_a && !border_b |->
+        coord_a == coord_b || coord_b == ((coord_a + 1'b1) & coord_mask) ||
+        coord_a == ((coord_b + 1'b1) & coord_mask));
+  end
+
   // Texels inside the level, distinct lines in distinct tag banks, and one texel per data
   // bank
   for (genvar texel = 0; texel < QuadTexels; texel++) begin : g_texel_checks

@@ -191,19 +191,4 @@ module krl_smp_axis
     end
   end
 
-  // Assertions
-`ifndef SYNTHESIS
-  coord_range_a :
-  assert property (@(posedge clk_i) en_i && !$isunknown(
-      size_3_q
-  ) |=> (border_a_o || coord_a_o <= (CoordW'(1) << log2_level_o) - 1'b1) &&
-      (border_b_o || coord_b_o <= (CoordW'(1) << log2_level_o) - 1'b1));
-  adjacent_a :
-  assert property (@(posedge clk_i) en_i && !$isunknown(
-      size_3_q
-  ) |=> border_a_o || border_b_o || coord_a_o == coord_b_o ||
-      coord_b_o == ((coord_a_o + 1'b1) & ((CoordW'(1) << log2_level_o) - 1'b1)) ||
-      coord_a_o == ((coord_b_o + 1'b1) & ((CoordW'(1) << log2_level_o) - 1'b1)));
-`endif
-
 endmodule
