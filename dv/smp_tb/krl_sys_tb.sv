@@ -15,6 +15,7 @@ module krl_sys_tb
 
   // Sampler registers
   localparam logic [ApbAddrW-1:0] SmpRegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] SmpRegCtrl = 12'h00c;
   localparam logic [ApbAddrW-1:0] SmpRegStatus = 12'h010;
   localparam logic [ApbAddrW-1:0] SmpRegSamples = 12'h020;
   localparam logic [ApbAddrW-1:0] SmpRegQuads = 12'h024;
@@ -370,6 +371,8 @@ module krl_sys_tb
 
   real smp_req_gap = 0.1;
   real smp_rsp_stall = 0.2;
+  bit smp_invalidates = 1;
+  int unsigned invalidates = 0;
 
   longint unsigned cycle = 0;
   longint unsigned start_cycle = 0;
@@ -417,6 +420,7 @@ module krl_sys_tb
   int unsigned hits_returned = 0;
   int unsigned hits_not_ok = 0;
   int unsigned next_id = 0;
+  int unsigned chain_full_cycles = 0;
 
   function automatic real hit_barycentric_uv(krl_hit_item item, int axis);
     real p[3][2];
@@ -476,6 +480,7 @@ module krl_sys_tb
     if (!rst_n) begin
       hit_rsp_ready <= 1'b0;
     end else begin
+      if (hit_rsp_valid && !hit_rsp_ready && chain_queue.size() >= ChainDepth) chain_full_cycles++;
       if (hit_rsp_valid && hit_rsp_ready) begin
         scoreboard.response(hit_rsp, cycle);
         hits_returned++;
@@ -740,6 +745,16 @@ module krl_sys_tb
     return result;
   endfunction
 
+  // The plane's coordinates run far past 1, where a clamp mode reads one texel or the border,
+  // so the wrapping modes are drawn more often.
+  function automatic krl_smp_wrap_e random_wrap();
+    int unsigned draw = $urandom_range(99);
+    if (draw < 40) return KrlSmpRepeat;
+    if (draw < 70) return KrlSmpMirror;
+    if (draw < 85) return KrlSmpEdge;
+    return KrlSmpBorder;
+  endfunction
+
   // Each plane texture gets a group of slots with its descriptor's size, rounded down to powers
   // of two, and random format, wrap modes, level count, anisotropy and mip filter.
   task automatic setup_sampler();
@@ -765,8 +780,8 @@ module krl_sys_tb
         raw.log2_height = LogSizeW'(height_log2);
         raw.levels = MipLevelW'(chance(0.6) ? 15 : $urandom_range(15));
         raw.format = krl_smp_format_e'($urandom_range(3));
-        raw.wrap_u = krl_smp_wrap_e'($urandom_range(3));
-        raw.wrap_v = krl_smp_wrap_e'($urandom_range(3));
+        raw.wrap_u = random_wrap();
+        raw.wrap_v = random_wrap();
         raw.aniso_log2 = AnisoW'($urandom_range(7));
         raw.mip_linear = coin();
         slots[index] = smp_limit_slot(raw, SmpCfg.addr_w);
@@ -779,7 +794,8 @@ module krl_sys_tb
             "krl_sys_tb: slot %0d texture %0d: %0dx%0d, %0d levels, %s, wrap %s %s, aniso %0d, %s",
             index, tex_id, 1 << width_log2, 1 << height_log2, slots[index].levels,
             slots[index].format.name(), slots[index].wrap_u.name(), slots[index].wrap_v.name(),
-            slots[index].aniso_log2, slots[index].mip_linear ? "linear" : "nearest");
+            slots[index].aniso_log2,
+            slots[index].mip_linear ? string'("linear") : string'("nearest"));
       end
     end
   endtask
@@ -817,18 +833,20 @@ module krl_sys_tb
   initial begin
     longint unsigned lookups, misses;
     longint unsigned limit;
+    longint unsigned next_invalidate;
 
     knobs = new();
     knobs.test_name = "sys";
-    knobs.hits = 1500;
+    knobs.hits = 3000;
     knobs.scene = krl_knobs::ScenePlane;
     knobs.rsp_stall = 0.1;
     knobs.mem_stall = 1;
     knobs.r_gap = 0.05;
     knobs.arready_low = 0.05;
     knobs.read_plusargs();
-    smp_req_gap   = knobs.percent("smp_req_gap", smp_req_gap);
+    smp_req_gap = knobs.percent("smp_req_gap", smp_req_gap);
     smp_rsp_stall = knobs.percent("smp_rsp_stall", smp_rsp_stall);
+    smp_invalidates = knobs.number("smp_invalidates", 32'(smp_invalidates)) != 0;
     void'($urandom(knobs.seed));
     memory = new();
     scene = new(memory, knobs);
@@ -854,8 +872,14 @@ module krl_sys_tb
 
     start_cycle = cycle;
     limit = cycle + 2000 * 64'(knobs.hits) + 200000;
+    next_invalidate = cycle + 64'($urandom_range(3000, 1000));
     while (busy()) begin
       @(posedge clk);
+      if (smp_invalidates && cycle >= next_invalidate) begin
+        apb_write(1, SmpRegCtrl, 32'h1);
+        invalidates++;
+        next_invalidate = cycle + 64'($urandom_range(3000, 1000));
+      end
       if (cycle > limit) begin
         tb_error($sformatf("drain: still busy after %0d cycles", limit - start_cycle));
         finish_test();
@@ -867,6 +891,8 @@ module krl_sys_tb
     if (samples_returned == 0) tb_error("no sample returned");
     $display("krl_sys_tb: %0d hits returned, %0d not OK, %0d samples, %0d mismatches",
              hits_returned, hits_not_ok, samples_returned, sample_mismatches);
+    $display("krl_sys_tb: %0d invalidates, %0d cycles with a hit held by a full chain queue",
+             invalidates, chain_full_cycles);
     if (samples_returned > 0)
       $display(
           "krl_sys_tb: sample latency from accept: mean %.1f, worst %0d cycles",
