@@ -503,6 +503,22 @@ module krl_sys_tb
   longint unsigned quads_expected = 0;
   longint unsigned lookups_expected = 0;
 
+  // Footprints seen
+  int unsigned probe_counts[AnisoLog2Max+1] = '{default: 0};
+  int unsigned trilinear_samples = 0;
+  int unsigned memoryless_samples = 0;
+  int lod_low = 1 << 20;
+  int lod_high = -(1 << 20);
+
+  function automatic void tally(sys_sample sample);
+    krl_smp_model_sample plan = new(sample.slot, sample.req);
+    probe_counts[plan.n]++;
+    if (sample.quads > (1 << plan.n)) trilinear_samples++;
+    if (sample.lookups == 0) memoryless_samples++;
+    if (int'(sample.req.lod) < lod_low) lod_low = int'(sample.req.lod);
+    if (int'(sample.req.lod) > lod_high) lod_high = int'(sample.req.lod);
+  endfunction
+
   function automatic krl_smp_req_t garbage_sample();
     logic [$bits(krl_smp_req_t)+31:0] bits;
     for (int i = 0; i < $bits(krl_smp_req_t); i += 32) bits[i+:32] = $urandom;
@@ -525,6 +541,7 @@ module krl_sys_tb
         sample.accept_cycle = cycle;
         quads_expected += 64'(sample.quads);
         lookups_expected += 64'(sample.lookups);
+        tally(sample);
         smp_pending.push_back(sample);
         samples_accepted++;
         smp_presented = null;
@@ -891,6 +908,11 @@ module krl_sys_tb
     if (samples_returned == 0) tb_error("no sample returned");
     $display("krl_sys_tb: %0d hits returned, %0d not OK, %0d samples, %0d mismatches",
              hits_returned, hits_not_ok, samples_returned, sample_mismatches);
+    $display({"krl_sys_tb: samples of 1, 2, 4, 8 and 16 probes: %0d %0d %0d %0d %0d, ",
+              "%0d trilinear, %0d reading no memory, lod %.2f to %.2f"}, probe_counts[0],
+               probe_counts[1], probe_counts[2], probe_counts[3], probe_counts[4],
+               trilinear_samples, memoryless_samples, real'(lod_low) / 256.0,
+               real'(lod_high) / 256.0);
     $display("krl_sys_tb: %0d invalidates, %0d cycles with a hit held by a full chain queue",
              invalidates, chain_full_cycles);
     if (samples_returned > 0)
