@@ -908,11 +908,11 @@ module krl_sys_tb
     if (samples_returned == 0) tb_error("no sample returned");
     $display("krl_sys_tb: %0d hits returned, %0d not OK, %0d samples, %0d mismatches",
              hits_returned, hits_not_ok, samples_returned, sample_mismatches);
-    $display({"krl_sys_tb: samples of 1, 2, 4, 8 and 16 probes: %0d %0d %0d %0d %0d, ",
-              "%0d trilinear, %0d reading no memory, lod %.2f to %.2f"}, probe_counts[0],
-               probe_counts[1], probe_counts[2], probe_counts[3], probe_counts[4],
-               trilinear_samples, memoryless_samples, real'(lod_low) / 256.0,
-               real'(lod_high) / 256.0);
+    $display("krl_sys_tb: samples of 1, 2, 4, 8 and 16 probes: %0d %0d %0d %0d %0d",
+             probe_counts[0], probe_counts[1], probe_counts[2], probe_counts[3], probe_counts[4]);
+    $display("krl_sys_tb: %0d trilinear, %0d reading no memory, lod %.2f to %.2f",
+             trilinear_samples, memoryless_samples, real'(lod_low) / 256.0,
+             real'(lod_high) / 256.0);
     $display("krl_sys_tb: %0d invalidates, %0d cycles with a hit held by a full chain queue",
              invalidates, chain_full_cycles);
     if (samples_returned > 0)
