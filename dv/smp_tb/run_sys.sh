@@ -33,7 +33,7 @@ timeout "$timeout_seconds" "$build/obj_dir/Vkrl_sys_tb" +seed="$seed" \
   +verilator+seed+"$seed" +verilator+rand+reset+2 \
   +verilator+coverage+file+"$build/coverage_sys.dat" >"$build/sys.log" 2>&1
 status=$?
-grep -E '^(ERROR|%Error|%Warning|FAIL|PASS|figures)' "$build/sys.log" | head -40
+grep -E '^(ERROR|FAIL|PASS|figures)|%Error|%Warning' "$build/sys.log" | head -40
 if [ $status -eq 0 ] && grep -q '^PASS sys$' "$build/sys.log" && ! grep -q '^FAIL' "$build/sys.log"; then
   exit 0
 fi
