@@ -14,7 +14,7 @@ export COVERAGE_FLAGS="--coverage-line --coverage-user dv/coverage.vlt"
 expected() {
   for unit in dv/unit/*/; do
     unit=$(basename "$unit")
-    [ "$unit" = ref_model ] && continue
+    case "$unit" in ref_model | smp_ref_model) continue ;; esac
     echo "$data/unit/$unit"
   done
   for build in default min; do

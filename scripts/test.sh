@@ -10,7 +10,8 @@ mkdir -p "$out"
 # The top-level builds run side by side in as many lanes as leave two jobs per core pair. The
 # two instrumented builds and the units are the longest chains, so the instrumented builds come
 # first with half the cores each, and the units run two at a time from eight cores up. The
-# sampler's suite takes the next lane, with two jobs and the coverage flags handed down.
+# sampler's suite takes the next lane, with two jobs and the coverage flags handed down, and
+# the system test of both blocks the one after, without them.
 cores=$(nproc)
 lanes=$((cores / 2 - 1 > 1 ? cores / 2 - 1 : 1))
 export BUILD_JOBS=2 TEST_JOBS=2
@@ -21,6 +22,7 @@ units_pid=$!
   echo "default - all"
   echo "min KrlCfgMin all"
   echo "smp - sampler"
+  echo "sys - system"
   grep -vE '^\s*(#|$)' syn/builds.list | grep -vE '^(default|min) ' | sed 's/$/ latency/'
 } | xargs -P "$lanes" -L 1 bash -c '
   name=$1 config=$2 tests=$3
@@ -39,6 +41,15 @@ units_pid=$!
     fi
     exit 0
   fi
+  if [ "$tests" = system ]; then
+    log=$0/tests_$name.txt
+    if COVERAGE_FLAGS= dv/smp_tb/run_sys.sh "$0/tb_$name" >"$log" 2>&1; then
+      echo "1 passed, 0 failed" >>"$log"
+    else
+      echo "0 passed, 1 failed" >>"$log"
+    fi
+    exit 0
+  fi
   if [ "$tests" = all ]; then
     tests=
     BUILD_JOBS=$WIDE_JOBS TEST_JOBS=$WIDE_JOBS
@@ -53,7 +64,7 @@ failed=0
 cat "$out/units.txt"
 passed=$((passed + $(grep -c '^PASS' "$out/units.txt")))
 failed=$((failed + $(grep -c '^FAIL' "$out/units.txt")))
-for build in $(grep -vE '^\s*(#|$)' syn/builds.list | cut -d' ' -f1) smp; do
+for build in $(grep -vE '^\s*(#|$)' syn/builds.list | cut -d' ' -f1) smp sys; do
   echo "top-level tests, $build build:"
   sed 's/^/  /' "$out/tests_$build.txt"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/tests_$build.txt" | tail -1)

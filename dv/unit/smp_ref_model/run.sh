@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Builds and runs the sampler reference model's self-test with Verilator.
-# Usage: dv/smp_tb/run_model_test.sh [build folder], from anywhere in the repository.
+# Usage: dv/unit/smp_ref_model/run.sh [build folder], from anywhere in the repository.
 set -euo pipefail
 
-out=$(realpath -m "${1:-build/smp_model}")
-cd "$(dirname "$0")/../.."
+out=$(realpath -m "${1:-build/unit/smp_ref_model}")
+cd "$(dirname "$0")/../../.."
 seed=${SEED:-1}
 
 mkdir -p "$out"
@@ -12,7 +12,7 @@ mkdir -p "$out"
 verilator --binary --assert -Wno-WIDTHEXPAND -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim \
   --top-module krl_smp_model_test -Idv/tb \
   rtl/krl_pkg.sv rtl/krl_smp_pkg.sv dv/tb/krl_tb_pkg.sv dv/smp_tb/krl_smp_model_pkg.sv \
-  dv/smp_tb/krl_smp_model_test.sv >"$out/build.log" 2>&1 || {
+  dv/unit/smp_ref_model/krl_smp_model_test.sv >"$out/build.log" 2>&1 || {
   cat "$out/build.log"
   echo "FAIL build"
   exit 1
