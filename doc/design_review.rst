@@ -180,3 +180,70 @@ from a reading of the RTL.
        files instead of 16.
      - Lint and elaboration of all eight builds, and every top-level test of
        the minimal build.
+
+Texture sampler
+===============
+
+The sampler's plan was reviewed in the same way by a reviewer who had only
+the requirements and the plan. The throughput, quad FIFO depth, line count,
+outstanding reads, R-channel load, latency and bank-conflict budgets held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Huge coordinates. On a 4096-wide repeat texture with u = 2^41, the
+       texel position 2^53 − 1/2 blends texels 4095 and 0 half and half, but
+       a double rounds it to 2^53 and reads texel 0 alone. At u = 2^50 the
+       offsets of 16 probes vanish in a double.
+     - high
+     - The centre is reduced by the wrap mode exactly from the FP32 fields
+       (u − ⌊u⌋, u mod 2 or u clamped) before it is scaled, and positions are
+       fixed point (*Texture sampler interface*, section Filtering).
+     - Top-level test ``corners`` (part ``huge coordinates``: ±2^24, ±2^41
+       and ±2^100 in every wrap mode, isotropic and with 16 probes). The
+       reference model's self-test (u = 2^41 on a 4096-wide texture).
+   * - S2
+     - A 16-probe footprint clamped to a one-level texture (lod 20.5,
+       lod_minor 16.5) puts its outer probes millions of texels out. A step
+       whose 2^0.5 factor is good to 2^-24 moves them by many sub-texel
+       steps, so no floating-point bound holds.
+     - high
+     - The half step is fixed point from a 256-entry table of 2^(j/256) with
+       every width and rounding stated, each probe's offset is an exact
+       multiple of it, and each position is reduced modulo the wrap period
+       before its low bits are kept. Every sample is bit-exact to the model.
+     - Top-level test ``corners`` (parts ``16 probes on one level`` and
+       ``level clamp``), ``random`` (anisotropic samples bit-exact). The
+       reference model's self-test (the 4096 × 1 and 1 × 4096 cases).
+   * - S3
+     - With each coordinate rounded separately, one step of error in x and y
+       together moves a bilinear value by about 2^-7.
+     - medium
+     - No position error remains after S2, and the target is bit-exact.
+     - As S2.
+   * - S4
+     - Two slots that overlap in memory can put one line address in two tag
+       banks, so a proof of one fresh copy per address fails. The bytes are
+       equal, so nothing is corrupted.
+     - medium
+     - The property is one fresh copy per address and texel size in each
+       bank, and the specification allows overlapping slots.
+     - Top-level test ``overlap`` (two overlapping slots, also with
+       different formats). Assertion in ``krl_smp_tags`` of one fresh copy
+       per key and bank, on in every simulation.
+   * - S5
+     - After a fill error on a line, a later quad either hits the line while
+       references remain and gets the error, or misses after it is freed and
+       reads good data. The model cannot tell which.
+     - medium
+     - The specification allows both outcomes for a lookup after the error
+       returns.
+     - Top-level test ``errors`` (addresses poisoned for the whole run, and a
+       transient error with either outcome accepted).
