@@ -1,0 +1,138 @@
+=============================
+Texture sampler verification
+=============================
+
+The sampler is checked like Krump-LOD, at two levels. The tags, the fill
+unit, the data unit, the probe generator with the address unit, and the
+filter have testbenches of their own, with expected values computed in the
+testbench from the rules of *Texture sampler design*. The whole sampler runs
+under a top-level testbench whose expected values come from one
+transaction-level reference model, written from *Texture sampler interface*
+without reading the RTL. A system testbench chains Krump-LOD and the sampler.
+Every run has the RTL's assertions on and starts from random flop values.
+
+Reference model
+===============
+
+``krl_smp_model_pkg`` computes each sample from the definitions of the
+interface: the probe count and level, the half steps from the table of
+2^(j/256), the centre reduced from the FP32 fields, the positions and their
+wrap, the texels read from the memory model by the memory layout, and the
+exact sum A. Fixed-point quantities are 64-bit integers and the final
+rounding of A / (2^24 · N · C) to FP32 is done explicitly, because a double
+cannot hold every position. The two tables are computed from their formulas
+with ``real`` arithmetic and never copied from the RTL. A sample is expected
+with ``KrlSmpStFetch`` and zero channels if any line it reads answers with
+SLVERR or DECERR. The model's self-test (unit ``smp_ref_model``) checks
+hand-worked cases: the examples of the interface, every wrap mode at both
+edges, a 16-probe footprint clamped to one level, coordinates of ±2^24,
+±2^41 and ±2^100, and 20,000 roundings against 128-bit integer arithmetic.
+
+Top-level testbench
+===================
+
+The testbench (``dv/smp_tb``) has a requester that holds each request until
+it is taken, a response side that stalls at random, an APB driver, the AXI
+memory model of Krump-LOD's testbench (random latency, reordering across IDs,
+interleaved beats, stalls and error responses) and a scoreboard that checks
+every response in order, exactly once and bit for bit against the model. The
+testbench keeps its own copy of the slot table, updated when a slot write
+completes, and checks each sample with the slot fields of its acceptance.
+Port assertions check valid and ready stability and that no response comes
+without a request. A test with no progress for 500 cycles fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - What it drives and checks
+   * - ``smoke``
+     - A few samples on one texture.
+   * - ``random``
+     - Random samples over random slots, formats, sizes from 1 to 4096 per
+       side, wrap modes, mip filters and anisotropies, isotropic and
+       anisotropic, with coordinates up to huge and negative values.
+   * - ``plane``
+     - A textured plane scanned in screen order, with footprints from
+       Krump-LOD's formulas, so most lookups hit.
+   * - ``corners``
+     - One named part per corner case: level clamp at both ends, 16 probes on
+       one level, 1 × 1 and non-square textures, every wrap mode at every
+       edge, the border and a border-only sample (no read), N capped by the
+       anisotropy, lod below lod_minor, huge coordinates, textures that wrap
+       the address space, NaN and infinity, and a disabled slot.
+   * - ``errors``
+     - Addresses poisoned with SLVERR or DECERR for the whole run, and a
+       transient error with either outcome accepted for a later lookup.
+   * - ``invalidate``
+     - Memory rewritten and invalidated while quads that reference pending
+       lines are queued. Samples accepted after the write must see new data.
+   * - ``overlap``
+     - Two slots that overlap in memory, also with formats of different
+       texel sizes.
+   * - ``backpressure``
+     - The response side held until the quad FIFO is full, then released.
+   * - ``set_full``
+     - Samples whose lines map to one set, so that every way is referenced
+       and quads wait to allocate.
+   * - ``registers``
+     - Every register: reset values, readback, limits on write, strobes,
+       unmapped and misaligned addresses, STATUS set and clear, and the
+       counters against the model's totals.
+   * - ``reset``
+     - Reset in mid-traffic, then a request and an APB access in the first
+       cycle after reset. Nothing is lost and nothing stale is returned.
+   * - ``latency``
+     - Isotropic samples whose lines are cached, response ready high. The
+       worst latency must be 40 cycles or less.
+   * - ``throughput``
+     - Bilinear, trilinear and 4-probe samples at 90% or more line hits with
+       read latency uniform over 50 to 200 cycles. The quad rate must be
+       0.95 per clock or more.
+
+The system testbench (``dv/smp_tb/krl_sys_tb.sv``) sends the hits of
+Krump-LOD's textured-plane scene to ``krl_top``, turns every response with
+status OK into a sample request with the hit's UV and the response's
+footprint, and checks each sample against the model given that footprint.
+Both blocks read one memory model through their own AXI ports, and the
+sampler's cache is invalidated under traffic. At the end the sampler's
+counters must equal the model's totals.
+
+Unit testbenches
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - What it drives and checks
+   * - ``smp_tags``
+     - Random quads over a small pool of lines, releases in FIFO order, fill
+       errors, invalidates and backpressure, in the default build and two
+       small ones. Every entry's line slots are checked against a model of
+       which key each slot holds, and the counts must return to zero.
+   * - ``smp_fill``
+     - Random line requests on the four bank queues against an AXI slave with
+       random latency, reordering, interleaving and errors. Every line is
+       read once at its address, per-ID order holds, every beat lands in the
+       right bank rows for each texel size, and at most ``max_reads`` reads
+       are outstanding.
+   * - ``smp_data``
+     - Quads against random fills and credits: the head waits for its lines,
+       texels come from the right bank and entry, references are released
+       once, and one quad per clock leaves when lines are present.
+   * - ``smp_probe``
+     - The probe generator and address unit together, against the
+       interface's formulas in 64-bit arithmetic: quad order, weights,
+       steps, positions, texels, lines and banks, latencies, random
+       backpressure, slot rewrites and reset in mid-traffic.
+   * - ``smp_filter``
+     - Random quads of every format and probe count, the extreme sums, all
+       border and all 255, against an independent rounding, with backpressure
+       and reset.
+   * - ``smp_regs_header``
+     - The C header ``sw/krl_smp_regs.h`` against the register block.
+   * - ``smp_ref_model``
+     - The reference model's self-test.
