@@ -32,13 +32,10 @@ module krl_smp_filter
   localparam int unsigned ColorChannels = NumChannels - 1;
   localparam int unsigned UnormW = 8;
   localparam int unsigned LinearW = 2 * UnormW + 1;  // sRGB entries up to 65536
-  localparam int unsigned BilinearW = 2 * SubW + 1;  // weights up to 65536
-  localparam int unsigned ProductW = BilinearW + LinearW - 1;  // up to 2^32
-  localparam int unsigned AlphaProductW = BilinearW + UnormW;
-  localparam int unsigned TermW = ProductW + WeightW;
-  localparam int unsigned SumW = ProductW + SubW + AnisoLog2Max;
+  localparam int unsigned BlendW = LinearW + 2 * SubW;  // bilinear sums up to 2^32
+  localparam int unsigned TermW = BlendW + WeightW;
+  localparam int unsigned SumW = BlendW + SubW + AnisoLog2Max;
   localparam int unsigned InFlightW = $clog2(RspDepth + 1);
-  localparam logic [SubW:0] SubOne = 1 << SubW;
 
   // Quad fields kept past the decode
   typedef struct packed {
@@ -86,12 +83,9 @@ module krl_smp_filter
     end
   end
 
-  // Decode and bilinear weights
+  // Decode
   logic       [QuadTexels-1:0][ColorChannels-1:0][LinearW-1:0] color;
   logic       [QuadTexels-1:0][       UnormW-1:0]              alpha;
-  logic       [        SubW:0]                                 inv_frac_u;
-  logic       [        SubW:0]                                 inv_frac_v;
-  logic       [QuadTexels-1:0][    BilinearW-1:0]              bilinear;
   quad_info_t                                                  in_info;
 
   for (genvar t = 0; t < QuadTexels; t++) begin : g_decode
@@ -104,13 +98,6 @@ module krl_smp_filter
     );
   end
 
-  assign inv_frac_u  = SubOne - (SubW + 1)'(in_q.frac_u);
-  assign inv_frac_v  = SubOne - (SubW + 1)'(in_q.frac_v);
-  assign bilinear[0] = BilinearW'(inv_frac_u * inv_frac_v);
-  assign bilinear[1] = BilinearW'(in_q.frac_u * inv_frac_v);
-  assign bilinear[2] = BilinearW'(inv_frac_u * in_q.frac_v);
-  assign bilinear[3] = BilinearW'(in_q.frac_u * in_q.frac_v);
-
   always_comb begin
     in_info.id           = in_q.tag.id;
     in_info.first        = in_q.tag.first;
@@ -121,85 +108,111 @@ module krl_smp_filter
     in_info.srgb         = in_q.tag.format == KrlSmpSrgba8;
   end
 
-  logic                                                        dec_valid_q;
-  quad_info_t                                                  dec_info_q;
-  logic       [QuadTexels-1:0][ColorChannels-1:0][LinearW-1:0] dec_color_q;
-  logic       [QuadTexels-1:0][       UnormW-1:0]              dec_alpha_q;
-  logic       [QuadTexels-1:0][    BilinearW-1:0]              dec_bilinear_q;
+  // Quad stages
+  logic                                     dec_valid_q;
+  quad_info_t                               dec_info_q;
+  logic       [       SubW-1:0]             dec_frac_u_q;
+  logic       [       SubW-1:0]             dec_frac_v_q;
+  logic                                     row_valid_q;
+  quad_info_t                               row_info_q;
+  logic       [       SubW-1:0]             row_frac_v_q;
+  logic       [NumChannels-1:0][BlendW-1:0] quad_sum;
+  logic                                     quad_valid_q;
+  quad_info_t                               quad_info_q;
+  logic       [NumChannels-1:0][BlendW-1:0] quad_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
+      dec_valid_q  <= 1'b0;
+      row_valid_q  <= 1'b0;
+      quad_valid_q <= 1'b0;
     end else begin
-      dec_valid_q <= in_valid_q;
+      dec_valid_q  <= in_valid_q;
+      row_valid_q  <= dec_valid_q;
+      quad_valid_q <= row_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
-      dec_info_q     <= in_info;
-      dec_color_q    <= color;
-      dec_alpha_q    <= alpha;
-      dec_bilinear_q <= bilinear;
+      dec_info_q   <= in_info;
+      dec_frac_u_q <= in_q.frac_u;
+      dec_frac_v_q <= in_q.frac_v;
     end
-  end
-
-  // Texel products
-  logic                                                         prod_valid_q;
-  quad_info_t                                                   prod_info_q;
-  logic       [QuadTexels-1:0][ColorChannels-1:0][ProductW-1:0] prod_color_q;
-  logic       [QuadTexels-1:0][AlphaProductW-1:0]               prod_alpha_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_valid_q <= 1'b0;
-    end else begin
-      prod_valid_q <= dec_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (dec_valid_q) begin
-      prod_info_q <= dec_info_q;
-      for (int t = 0; t < QuadTexels; t++) begin
-        for (int ch = 0; ch < ColorChannels; ch++) begin
-          prod_color_q[t][ch] <= ProductW'(dec_bilinear_q[t] * dec_color_q[t][ch]);
-        end
-        prod_alpha_q[t] <= dec_bilinear_q[t] * dec_alpha_q[t];
-      end
+      row_info_q   <= dec_info_q;
+      row_frac_v_q <= dec_frac_v_q;
     end
-  end
-
-  // Bilinear sums
-  logic [NumChannels-1:0][ProductW-1:0] quad_sum;
-
-  always_comb begin
-    quad_sum = '0;
-    for (int t = 0; t < QuadTexels; t++) begin
-      for (int ch = 0; ch < ColorChannels; ch++) begin
-        quad_sum[ch] = quad_sum[ch] + prod_color_q[t][ch];
-      end
-      quad_sum[ColorChannels] = quad_sum[ColorChannels] + ProductW'(prod_alpha_q[t]);
-    end
-  end
-
-  logic                                       quad_valid_q;
-  quad_info_t                                 quad_info_q;
-  logic       [NumChannels-1:0][ProductW-1:0] quad_sum_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quad_valid_q <= 1'b0;
-    end else begin
-      quad_valid_q <= prod_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prod_valid_q) begin
-      quad_info_q <= prod_info_q;
+    if (row_valid_q) begin
+      quad_info_q <= row_info_q;
       quad_sum_q  <= quad_sum;
     end
+  end
+
+  // Bilinear blend
+  logic signed [SubW:0] frac_u;
+  logic signed [SubW:0] frac_v;
+
+  assign frac_u = {1'b0, dec_frac_u_q};
+  assign frac_v = {1'b0, row_frac_v_q};
+
+  // We blend as 2^16 c0 + 2^8 fx (c1 - c0) + 2^8 fy (c2 - c0) + fx fy (c3 - c2 - c1 + c0), one
+  // row and then the column, which takes three 8-bit multiplies per channel instead of four
+  // 16-bit ones. The differences are signed, and every sum is exactly the four-weight sum.
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
+    localparam int unsigned CodeW = ch < ColorChannels ? LinearW : UnormW;
+    localparam int unsigned SlopeW = CodeW + 1;
+    localparam int unsigned TwistW = CodeW + 2;
+    localparam int unsigned RowW = CodeW + SubW;
+    localparam int unsigned QuadW = RowW + SubW;
+
+    logic        [QuadTexels-1:0][CodeW-1:0] code;
+    logic        [     CodeW-1:0]            corner_q;
+    logic signed [    SlopeW-1:0]            slope_u_q;
+    logic signed [    SlopeW-1:0]            slope_v_q;
+    logic signed [    TwistW-1:0]            twist_q;
+    logic signed [        RowW:0]            row;
+    logic signed [        RowW:0]            row_slope;
+    logic        [      RowW-1:0]            row_q;
+    logic signed [        RowW:0]            row_slope_q;
+    logic signed [       QuadW:0]            blend;
+    logic signed [        RowW:0]            corner_scaled;
+    logic signed [       QuadW:0]            row_scaled;
+
+    for (genvar t = 0; t < QuadTexels; t++) begin : g_code
+      if (ch < ColorChannels) begin : g_color
+        assign code[t] = color[t][ch];
+      end else begin : g_alpha
+        assign code[t] = alpha[t];
+      end
+    end
+
+    // Corner, slopes and cross term, each exact in its width
+    always_ff @(posedge clk_i) begin
+      if (in_valid_q) begin
+        corner_q  <= code[0];
+        slope_u_q <= SlopeW'(code[1]) - SlopeW'(code[0]);
+        slope_v_q <= SlopeW'(code[2]) - SlopeW'(code[0]);
+        twist_q   <= TwistW'(code[3]) - TwistW'(code[2]) - TwistW'(code[1]) + TwistW'(code[0]);
+      end
+    end
+
+    // Top row at fx, and the bottom row minus the top row
+    assign corner_scaled = {1'b0, corner_q, {SubW{1'b0}}};
+    assign row           = corner_scaled + frac_u * slope_u_q;
+    assign row_slope     = ((RowW + 1)'(slope_v_q) <<< SubW) + frac_u * twist_q;
+
+    always_ff @(posedge clk_i) begin
+      if (dec_valid_q) begin
+        row_q       <= row[RowW-1:0];
+        row_slope_q <= row_slope;
+      end
+    end
+
+    // Column at fy
+    assign row_scaled   = {1'b0, row_q, {SubW{1'b0}}};
+    assign blend        = row_scaled + frac_v * row_slope_q;
+    assign quad_sum[ch] = BlendW'(blend[QuadW-1:0]);
   end
 
   // Level weight
@@ -368,6 +381,15 @@ module krl_smp_filter
     if (in_valid_i && in_i.tag.first) begin
       open_key_q <= in_key;
     end
+  end
+
+  // Blends in range, which leaves the sign bits unused
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_blend_checks
+    row_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_q |-> g_channel[ch].row >= 0);
+    blend_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_q |-> g_channel[ch].blend >= 0);
   end
 
   in_valid_known_a :
