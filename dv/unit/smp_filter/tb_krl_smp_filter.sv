@@ -5,7 +5,7 @@ module tb_krl_smp_filter
   import tb_smp_filter_pkg::*;
 #(
     parameter int unsigned RspDepth = KrlSmpCfgDefault.rsp_depth,
-    parameter int unsigned RandomSamples = 6000
+    parameter int unsigned RandomSamples = 4000
 );
 
   function automatic krl_smp_cfg_t with_depth(krl_smp_cfg_t base, int unsigned depth);

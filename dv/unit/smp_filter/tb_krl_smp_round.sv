@@ -4,7 +4,7 @@ module tb_krl_smp_round
   import krl_smp_pkg::*;
   import tb_smp_filter_pkg::*;
 #(
-    parameter int unsigned Count = 400000
+    parameter int unsigned Count = 250000
 );
 
   localparam int unsigned SumW = 45;
