@@ -53,7 +53,8 @@ module krl_smp_data
   localparam int unsigned QuadCountW = $clog2(QuadDepth + 1);
   localparam int unsigned CreditW = $clog2(RspDepth + 1);
   localparam int unsigned EntryBits = $bits(krl_smp_quad_entry_t);
-  localparam int unsigned MaskW = 2;
+  localparam int unsigned MaskW = 4;
+  localparam int unsigned HalfLanes = MaskW / 2;
   localparam int unsigned ByteW = 8;
   localparam int unsigned HalfW = TexelW / 2;
   localparam logic [QuadPtrW-1:0] LastQuadPtr = QuadPtrW'(QuadDepth - 1);
@@ -85,6 +86,39 @@ module krl_smp_data
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Write stage
+  //
+  // The beat select fans out to every mask pin of the bank macros, so each bank gets its own
+  // registered copy of the write, and each mask lane drives 32 pins. The done of the line's
+  // last beat is registered with it, so a line turns present once its last write has landed.
+  logic [NumBanks-1:0] write_en_q;
+  logic [NumBanks-1:0][RowW-1:0] write_row_q;
+  logic [NumBanks-1:0][MaskW-1:0] write_mask_q;
+  logic [NumBanks-1:0][BankHalfW-1:0] write_data_q;
+  logic done_q;
+  logic [LineW-1:0] done_line_q;
+  logic done_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_en_q <= '0;
+      done_q     <= 1'b0;
+    end else begin
+      write_en_q <= {NumBanks{wr_en_i}};
+      done_q     <= done_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      write_row_q[bank]  <= line_row(wr_line_i);
+      write_mask_q[bank] <= {{HalfLanes{wr_half_i}}, {HalfLanes{!wr_half_i}}};
+      write_data_q[bank] <= wr_data_i[bank];
+    end
+    done_line_q  <= done_line_i;
+    done_error_q <= done_error_i;
+  end
+
   // Present and error bits per line
   //
   // A line is allocated again only once no queued quad holds it, and a quad holds its line until
@@ -111,9 +145,9 @@ module krl_smp_data
     end else begin
       present_q <= present_q & ~line_clear;
       error_q   <= error_q & ~line_clear;
-      if (done_i) begin
-        present_q[line_row(done_line_i)] <= 1'b1;
-        error_q[line_row(done_line_i)]   <= done_error_i;
+      if (done_q) begin
+        present_q[line_row(done_line_q)] <= 1'b1;
+        error_q[line_row(done_line_q)]   <= done_error_q;
       end
     end
   end
@@ -278,10 +312,10 @@ module krl_smp_data
     ) u_bank_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .wr_en_i  (wr_en_i),
-        .wr_addr_i(line_row(wr_line_i)),
-        .wr_data_i({wr_data_i[bank], wr_data_i[bank]}),
-        .wr_mask_i({wr_half_i, !wr_half_i}),
+        .wr_en_i  (write_en_q[bank]),
+        .wr_addr_i(write_row_q[bank]),
+        .wr_data_i({write_data_q[bank], write_data_q[bank]}),
+        .wr_mask_i(write_mask_q[bank]),
         .rd_en_i  (bank_rd_en[bank]),
         .rd_addr_i(bank_rd_row[bank]),
         .rd_data_o(bank_rd_data[bank])
@@ -381,8 +415,8 @@ module krl_smp_data
         refs_q[line] <= count;
       end
       pending_q <= pending_q | line_clear;
-      if (done_i) begin
-        pending_q[line_row(done_line_i)] <= 1'b0;
+      if (done_q) begin
+        pending_q[line_row(done_line_q)] <= 1'b0;
       end
     end
   end
@@ -413,19 +447,16 @@ module krl_smp_data
     )]);
     alloc_not_done_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_push_i[bank] && done_i |-> fill_req_i[bank].line != done_line_i);
+      fill_push_i[bank] && done_q |-> fill_req_i[bank].line != done_line_q);
   end
 
   done_pending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> pending_q[line_row(
-      done_line_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> pending_q[line_row(
+      done_line_q
   )]);
   write_pending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> pending_q[line_row(
-      wr_line_i
-  )] && !present_q[line_row(
-      wr_line_i
-  )]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_en_q[0] |-> pending_q[write_row_q[0]] && !present_q[write_row_q[0]]);
 
   // Texels that share a data bank are one texel
   for (genvar a = 0; a < QuadTexels; a++) begin : gen_texel_checks
