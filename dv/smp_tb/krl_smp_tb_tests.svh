@@ -1,0 +1,543 @@
+// Tests of krl_smp_tb, picked by +test
+
+string figures_extra = "";
+int unsigned samples_run = 0;
+longint unsigned start_cycle = 0;
+
+// Reset and traffic helpers
+task automatic assert_reset();
+  #(HalfPeriod * 0.3);
+  rst_n = 1'b0;
+  send_queue.delete();
+  scoreboard.flush();
+  registers_reset();
+endtask
+
+task automatic release_reset(int unsigned cycles);
+  repeat (cycles) @(posedge clk);
+  #0.1;
+  rst_n = 1'b1;
+endtask
+
+task automatic start();
+  knobs.read_plusargs();
+  $display("krl_smp_tb: %s", knobs.describe());
+  release_reset(10);
+  start_cycle = cycle;
+endtask
+
+function automatic void open_window();
+  accepts_in_window = 0;
+  quads_in_window = 0;
+endfunction
+
+task automatic drain(int unsigned limit_cycles = 0);
+  longint unsigned limit = cycle + 50000 + 64'(limit_cycles) + 3000 * send_queue.size();
+  while (send_queue.size() != 0 || presented != null || scoreboard.outstanding() != 0) begin
+    @(posedge clk);
+    if (cycle > limit) begin
+      tb_error($sformatf(
+               "drain: %0d queued and %0d outstanding after %0d cycles",
+               send_queue.size(),
+               scoreboard.outstanding(),
+               limit
+               ));
+      report_verdict();
+    end
+  end
+  repeat (20) @(posedge clk);
+endtask
+
+task automatic wait_cycles(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+// Nothing moves on a quiet block, and every read has returned.
+task automatic watch_quiet(int unsigned cycles);
+  if (reads_outstanding != 0)
+    tb_error($sformatf("%0d reads outstanding with no sample outstanding", reads_outstanding));
+  repeat (cycles) begin
+    @(negedge clk);
+    if (rsp_valid || arvalid) begin
+      tb_error($sformatf("quiet block: rsp_valid %0d arvalid %0d", rsp_valid, arvalid));
+      break;
+    end
+  end
+endtask
+
+// Counters and STATUS against the model, on a quiet block
+task automatic check_counters();
+  apb_expect(SmpRegStatus, "STATUS");
+  apb_expect(SmpRegSamples, "SAMPLES");
+  apb_expect(SmpRegQuads, "QUADS");
+  apb_expect(SmpRegLookups, "LOOKUPS");
+  apb_expect(SmpRegMisses, "MISSES, one per read");
+endtask
+
+function automatic real hit_rate(longint unsigned lookups, longint unsigned reads);
+  return lookups == 0 ? 0.0 : 100.0 * (1.0 - real'(reads) / real'(lookups));
+endfunction
+
+function automatic void report_verdict();
+  longint unsigned lookups = scoreboard.lookups_total;
+  $display(
+      "FIGURES %s: samples %0d, quads %0d, lookups %0d, reads %0d, line hits %.1f%%, cycles %0d, worst latency %0d%s",
+      knobs.test_name, scoreboard.accepted, scoreboard.quads_total, lookups, ar_total,
+      hit_rate(lookups, ar_total), cycle - start_cycle, scoreboard.latency_worst, figures_extra);
+  if (error_count == 0) $display("PASS %s", knobs.test_name);
+  else $display("FAIL %s (%0d errors)", knobs.test_name, error_count);
+  $finish;
+endfunction
+
+task automatic finish_test();
+  drain();
+  if (rst_n) begin
+    watch_quiet(100);
+    check_counters();
+  end
+  if (scoreboard.outstanding() != 0)
+    tb_error($sformatf("%0d samples never answered", scoreboard.outstanding()));
+  report_verdict();
+endtask
+
+// Response side and memory settings
+function automatic void memory_latency(int unsigned low, int unsigned high);
+  knobs.lat_min = low;
+  knobs.lat_max = high;
+endfunction
+
+function automatic void memory_stalls(real arready_low, real r_gap);
+  knobs.mem_stall = 1;
+  knobs.arready_low = arready_low;
+  knobs.r_gap = r_gap;
+endfunction
+
+// Slots with random textures and modes
+task automatic random_slots(int unsigned count, int unsigned enabled);
+  for (int unsigned k = 0; k < count; k++) void'(random_texture());
+  for (int unsigned slot = 0; slot < enabled && slot < Cfg.num_slots; slot++)
+    set_slot(slot, random_modes(textures[slot%textures.size()]));
+endtask
+
+function automatic int unsigned random_slot(int unsigned enabled);
+  if (chance(0.03)) return $urandom_range(Cfg.num_slots - 1);
+  return $urandom_range(enabled - 1);
+endfunction
+
+// Tests
+task automatic test_smoke();
+  krl_smp_slot_t texture;
+  start();
+  texture = make_texture(KrlSmpRgba8, 4, 4, 5);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 1), 0);
+  set_slot(1, with_modes(texture, KrlSmpEdge, KrlSmpMirror, 2, 1), 0);
+  for (int i = 0; i < 40; i++) begin
+    krl_smp_item item = new();
+    item.req.slot = SlotW'(i % 2);
+    item.req.u = to_fp32(uniform(0.0, 1.0));
+    item.req.v = to_fp32(uniform(0.0, 1.0));
+    random_lod(item, slot_shadow[i%2], i % 2 == 0 ? FootIsotropic : FootAnisotropic);
+    random_axis(item);
+    queue_sample(item);
+  end
+  finish_test();
+endtask
+
+task automatic test_random();
+  int unsigned enabled = Cfg.num_slots > 2 ? Cfg.num_slots - 2 : 1;
+  start();
+  req_gap = 0.2;
+  rsp_stall = 0.3;
+  long_stall = 0.002;
+  long_stall_max = 300;
+  memory_stalls(0.1, 0.1);
+  random_slots(enabled + 6, enabled);
+  $display("random: %0d textures, %0d bytes", textures.size(), texture_bytes_total);
+  for (int chunk = 0; chunk < 12; chunk++) begin
+    int unsigned slot = $urandom_range(enabled - 1);
+    repeat (250) queue_sample(random_sample(random_slot(enabled)));
+    wait_cycles($urandom_range(1500, 200));
+    // A slot changes texture or modes under traffic.
+    set_slot(slot, random_modes(textures[$urandom_range(textures.size()-1)]));
+  end
+  finish_test();
+endtask
+
+task automatic test_plane();
+  krl_smp_slot_t texture;
+  start();
+  rsp_stall = 0.05;
+  texture = make_texture(krl_smp_format_e'($urandom_range(3)), 9, 9, 10);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
+  set_slot(1, with_modes(texture, KrlSmpMirror, KrlSmpRepeat, 2, 0));
+  queue_plane(0, 48, 32, 1.05, 0.5, 2.0, 0.0);
+  queue_plane(1, 48, 32, 0.9, 0.35, 1.5, 0.6);
+  drain();
+  figures_extra = $sformatf(", λ %.2f to %.2f", plane_lod_low, plane_lod_high);
+  finish_test();
+endtask
+
+task automatic test_errors();
+  int unsigned enabled = 6;
+  int unsigned poisoned = 0;
+  krl_smp_slot_t texture;
+  krl_smp_item directed[$];
+  longint unsigned line;
+  start();
+  req_gap = 0.1;
+  rsp_stall = 0.2;
+  memory_stalls(0.05, 0.05);
+  random_slots(enabled, enabled);
+
+  // Poisoned for the whole run: every fetch of these lines fails
+  foreach (textures[i]) begin
+    longint unsigned base = longint'(textures[i].base_line) << 6;
+    longint unsigned lines = smp_texture_bytes(textures[i]) / 64;
+    int unsigned count = lines < 8 ? 1 : 32'(lines / 8 < 12 ? lines / 8 : 12);
+    for (int unsigned k = 0; k < count; k++) begin
+      line = base + 64 * (64'($urandom) % lines);
+      memory.set_response(AddrW'(line + BeatBytes * $urandom_range(1)),
+                          coin() ? AxiRespSlverr : AxiRespDecerr);
+      poisoned++;
+    end
+  end
+  repeat (1500) queue_sample(random_sample(random_slot(enabled), 0));
+  // Coherent scans read each poisoned line from many queued quads.
+  for (int k = 0; k < 4; k++)
+    queue_scan($urandom_range(enabled - 1), uniform(0.0, 1.0), uniform(0.0, 1.0), 0.004, uniform(
+               0.0, 6.28), 16, 8, uniform(-1.0, 3.0), uniform(-1.0, 1.0));
+  drain();
+
+  // Transient error: a line fails once and then reads clean.
+  memory.responses.delete();
+  req_gap = 0.0;
+  rsp_stall = 0.0;
+  knobs.mem_stall = 0;
+  memory_latency(180, 200);
+  texture = make_texture(KrlSmpRgba8, 6, 6, 1);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0), 0);
+  line = (longint'(texture.base_line) + 64'(1 * 16 + 1)) << 6;  // tile (1, 1)
+  memory.set_response(AddrW'(line), AxiRespSlverr);
+  wait_cycles(20);
+  for (int k = 0; k < 12; k++) begin
+    krl_smp_item item = new();
+    item.req.slot = '0;
+    item.req.u = to_fp32((5.75 + 0.125 * (k % 3)) / 64.0);
+    item.req.v = to_fp32((5.75 + 0.125 * (k / 3 % 3)) / 64.0);
+    item.req.lod = '0;
+    item.req.lod_minor = '0;
+    item.req.axis_u = 16'sd16384;
+    item.req.axis_v = '0;
+    item.either_fetch = 1;
+    item.part = "transient error";
+    item.idle_before = k < 4 ? 2 : k < 8 ? 40 : 90;
+    directed.push_back(item);
+    queue_sample(item);
+  end
+  while (!error_done_cycle.exists(line)) @(posedge clk);
+  memory.set_response(AddrW'(line), RespOkay);
+  wait_cycles(150);
+  for (int k = 0; k < 4; k++) begin
+    krl_smp_item item = new();
+    item.req = directed[k].req;
+    item.either_fetch = 1;
+    item.part = "transient error, after";
+    queue_sample(item);
+  end
+  drain();
+  // A sample accepted well before the error returned looked the line up while it was pending.
+  foreach (directed[k])
+  if (directed[k].accept_cycle + 40 < error_done_cycle[line] && directed[k].seen.status != KrlSmpStFetch)
+    tb_error($sformatf(
+             "transient error: sample accepted at %0d, %0d cycles before the error, got %s",
+             directed[k].accept_cycle,
+             error_done_cycle[line] - directed[k].accept_cycle,
+             format_rsp(directed[k].seen)
+             ));
+  figures_extra = $sformatf(
+      ", poisoned lines %0d, fetch errors %0d, transient either-outcome %0d error %0d clean",
+      poisoned,
+      scoreboard.status_count[KrlSmpStFetch],
+      scoreboard.either_fetch,
+      scoreboard.either_ok
+  );
+  finish_test();
+endtask
+
+// Samples that read at most a few lines, so that every old and new mix can be listed
+function automatic krl_smp_item isotropic_sample(int unsigned slot);
+  krl_smp_item item = random_sample(slot, 0);
+  item.req.lod_minor = item.req.lod;
+  if (coin()) item.req.u = to_fp32(uniform(-0.2, 1.2));
+  if (coin()) item.req.v = to_fp32(uniform(-0.2, 1.2));
+  return item;
+endfunction
+
+task automatic test_invalidate();
+  int unsigned with_reads = 0;
+  start();
+  unique_reads = 0;
+  req_gap = 0.1;
+  rsp_stall = 0.1;
+  memory_latency(120, 200);
+  for (int slot = 0; slot < 4; slot++) begin
+    krl_smp_slot_t texture;
+    texture = make_texture(krl_smp_format_e'($urandom_range(3)), $urandom_range(6, 2), $urandom_range(
+                           6, 2), 3);
+    set_slot(slot, random_modes(texture));
+  end
+  for (int round = 0; round < 8; round++) begin
+    krl_memory old_copy = null;
+    // Quads that reference pending lines are queued when memory changes.
+    repeat (60) queue_sample(isotropic_sample($urandom_range(3)));
+    wait_cycles($urandom_range(120, 30));
+    if (reads_outstanding != 0) with_reads++;
+    for (int slot = 0; slot < 4; slot++) old_copy = copy_texture(textures[slot], old_copy);
+    for (int slot = 0; slot < 4; slot++) rewrite_texture(textures[slot]);
+    scoreboard.old_memory = old_copy;
+    foreach (scoreboard.pending[i]) scoreboard.expect_mixed(scoreboard.pending[i], old_copy);
+    scoreboard.mixed_window = 1;
+    repeat (20) queue_sample(isotropic_sample($urandom_range(3)));
+    wait_cycles($urandom_range(20));
+    apb_write(SmpRegCtrl, 32'h1 | 32'($urandom) & 32'hffff_fffe, 4'b0001 | 4'($urandom));
+    if (scoreboard.mixed_window) tb_error("invalidate write did not complete");
+    // Anisotropic samples only where the round drains, so that every sample outstanding at the
+    // next rewrite reads few lines.
+    repeat (80)
+    queue_sample(round % 2 == 1 ? random_sample($urandom_range(3), 0) : isotropic_sample(
+                 $urandom_range(3)));
+    if (round % 2 == 1) drain();
+  end
+  drain();
+  figures_extra = $sformatf(
+      ", invalidates %0d (%0d with reads outstanding), samples checked against old and new lines %0d",
+      invalidates,
+      with_reads,
+      scoreboard.mixed_checked
+  );
+  finish_test();
+endtask
+
+task automatic test_overlap();
+  krl_smp_slot_t first, second, third, fourth;
+  logic [47:0] base;
+  start();
+  unique_reads = 0;
+  req_gap = 0.1;
+  rsp_stall = 0.2;
+  base = alloc_base(64'h10_0000);
+  first = make_texture(KrlSmpRgba8, 6, 6, 7, base);
+  // Same bytes under other sizes, formats and tile parities
+  second = make_texture(KrlSmpR8, 7, 6, 3, base + 48'h800);
+  third = make_texture(KrlSmpRgba8, 5, 7, 4, base);
+  fourth = make_texture(KrlSmpRg8, 6, 5, 2, base + 48'h40);
+  set_slot(0, random_modes(first));
+  set_slot(1, random_modes(second));
+  set_slot(2, random_modes(third));
+  set_slot(3, random_modes(fourth));
+  set_slot(4, with_modes(first, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
+  for (int chunk = 0; chunk < 6; chunk++) begin
+    repeat (200) queue_sample(random_sample($urandom_range(4), 0));
+    for (int slot = 0; slot < 4; slot++)
+      queue_scan(slot, uniform(0.0, 0.3), uniform(0.0, 0.3), 0.01, uniform(0.0, 6.28), 8, 4, uniform(
+                 -1.0, 2.0), uniform(-1.0, 1.0));
+    wait_cycles($urandom_range(800, 100));
+  end
+  drain();
+  figures_extra = $sformatf(", lines read again while outstanding %0d", duplicate_reads);
+  finish_test();
+endtask
+
+task automatic test_backpressure();
+  krl_smp_slot_t texture;
+  longint unsigned held_quads[$];
+  start();
+  texture = make_texture(KrlSmpRgba8, 8, 8, 9);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpMirror, 4, 1));
+  for (int round = 0; round < 3; round++) begin
+    repeat (500) queue_sample(random_sample(0, 0));
+    open_window();
+    hold_responses = 1;
+    wait_cycles(3000);
+    held_quads.push_back(quads_in_window);
+    if (quads_in_window < 64'(Cfg.quad_depth))
+      tb_error($sformatf(
+               "backpressure: %0d quads accepted while the response side was held, the quad FIFO holds %0d",
+               quads_in_window,
+               Cfg.quad_depth
+               ));
+    hold_responses = 0;
+    rsp_stall = round == 2 ? 0.5 : 0.0;
+    drain();
+  end
+  figures_extra = $sformatf(
+      ", quads accepted while held %0d %0d %0d, samples outstanding at most %0d",
+      held_quads[0],
+      held_quads[1],
+      held_quads[2],
+      outstanding_max
+  );
+  finish_test();
+endtask
+
+// The set of a line in its tag bank, by the XOR fold of the design document. Only the choice of
+// lines depends on it, and with any other fold the test still checks every sample.
+function automatic int unsigned set_of(longint unsigned line);
+  int unsigned width = smp_set_w(Cfg);
+  int unsigned set = 0;
+  for (int k = 0; k < 4; k++) set ^= 32'((line >> (1 + k * width)) & ((64'd1 << width) - 1));
+  return set & (smp_sets(Cfg) - 1);
+endfunction
+
+task automatic test_set_full();
+  krl_smp_slot_t texture;
+  int unsigned tiles[$];
+  int unsigned ready_low = 0;
+  start();
+  memory_latency(150, 200);
+  // A 4096 x 1 texture: tile x of texel x is x / 4, and even tiles share one tag bank.
+  texture = make_texture(KrlSmpRgba8, 12, 0, 1);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
+  for (int round = 0; round < 6; round++) begin
+    int unsigned set = $urandom_range(smp_sets(Cfg) - 1);
+    int unsigned parity = round % 2;
+    int unsigned count = Cfg.num_ways + 1 + $urandom_range(4);
+    tiles.delete();
+    for (int unsigned tile = parity; tile < 1024 && tiles.size() < count; tile += 2)
+    if (set_of(64'(texture.base_line) + 64'(tile)) == set && chance(0.5)) tiles.push_back(tile);
+    rsp_stall = round >= 4 ? 0.5 : 0.0;
+    for (int k = 0; k < 120; k++) begin
+      krl_smp_item item = new();
+      int unsigned tile = tiles[k%tiles.size()];
+      item.req.slot = '0;
+      item.req.u = to_fp32((4.0 * real'(tile) + 1.75) / 4096.0);
+      item.req.v = to_fp32(0.5);
+      item.req.axis_u = 16'sd16384;
+      item.part = $sformatf("set %0d", set);
+      queue_sample(item);
+    end
+    while (send_queue.size() != 0) begin
+      @(posedge clk);
+      if (req_valid && !req_ready) ready_low++;
+    end
+    drain();
+  end
+  figures_extra = $sformatf(", cycles with a request held off %0d", ready_low);
+  finish_test();
+endtask
+
+task automatic throughput_phase(string phase, int unsigned slot, real lod,
+                                                 real lod_minor, output real rate,
+                                                 output real hits);
+  longint unsigned lookups_before = scoreboard.lookups_total;
+  longint unsigned reads_before = ar_total;
+  open_window();
+  queue_scan(slot, 0.1, 0.2, 0.5 / 256.0, 0.3, 64, 40, lod, lod_minor);
+  drain();
+  hits = hit_rate(scoreboard.lookups_total - lookups_before, ar_total - reads_before);
+  // The last sample's own quads are not inside the window.
+  rate = real'(quads_in_window - 64'(last_accept_quads)) / real'(last_accept_cycle - first_accept_cycle);
+  $display("throughput %s: %.3f quads per clock, line hits %.1f%%, %0d samples, %0d quads", phase,
+           rate, hits, accepts_in_window, quads_in_window);
+  if (hits < 90.0)
+    tb_error($sformatf(
+             "throughput %s: line hits %.1f%% below the 90%% that the target assumes", phase, hits));
+  else if (rate < 0.95)
+    tb_error($sformatf(
+             "throughput %s: %.3f quads per clock below 0.95 at %.1f%% line hits", phase, rate, hits));
+endtask
+
+task automatic test_throughput();
+  krl_smp_slot_t texture;
+  real rate[3], hits[3];
+  start();
+  memory_latency(50, 200);
+  texture = make_texture(KrlSmpRgba8, 8, 8, 9);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
+  set_slot(1, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 1));
+  set_slot(2, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 2, 1));
+  throughput_phase("bilinear", 0, -1.0, -1.0, rate[0], hits[0]);
+  throughput_phase("trilinear", 1, 0.5, 0.5, rate[1], hits[1]);
+  throughput_phase("4-probe trilinear", 2, 2.5, 0.5, rate[2], hits[2]);
+  figures_extra = $sformatf(
+      ", quads per clock %.3f bilinear (%.1f%% hits), %.3f trilinear (%.1f%%), %.3f 4-probe (%.1f%%)",
+      rate[0],
+      hits[0],
+      rate[1],
+      hits[1],
+      rate[2],
+      hits[2]
+  );
+  finish_test();
+endtask
+
+task automatic test_latency();
+  krl_smp_slot_t texture;
+  krl_smp_item warm[$];
+  longint unsigned reads_before;
+  start();
+  texture = make_texture(KrlSmpRgba8, 6, 6, 7);
+  set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
+  set_slot(1, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 1));
+  for (int k = 0; k < 48; k++) begin
+    krl_smp_item item = new();
+    item.req.slot = SlotW'(k % 2);
+    item.req.u = to_fp32(uniform(0.3, 0.42));
+    item.req.v = to_fp32(uniform(0.5, 0.62));
+    item.req.lod = lod_code(uniform(-0.5, 1.0));
+    item.req.lod_minor = item.req.lod;
+    item.req.axis_u = 16'sd16384;
+    warm.push_back(item);
+  end
+  foreach (warm[k]) queue_sample(warm[k]);
+  drain();
+
+  // Every line is cached now: one sample at a time, then back to back.
+  reads_before = ar_total;
+  foreach (warm[k]) begin
+    krl_smp_item item = new();
+    item.req = warm[k].req;
+    item.measured = 1;
+    queue_sample(item);
+    drain();
+  end
+  foreach (warm[k]) begin
+    krl_smp_item item = new();
+    item.req = warm[k].req;
+    item.measured = 1;
+    queue_sample(item);
+  end
+  drain();
+  if (ar_total != reads_before)
+    tb_error($sformatf("latency: %0d lines read with every line cached", ar_total - reads_before));
+  if (scoreboard.latency_worst > 40)
+    tb_error($sformatf(
+             "latency: %0d cycles from request to response, above 40", scoreboard.latency_worst));
+  figures_extra = $sformatf(
+      ", latency worst %0d mean %.1f over %0d cached samples",
+      scoreboard.latency_worst,
+      real'(scoreboard.latency_sum) / real'(scoreboard.latency_count),
+      scoreboard.latency_count
+  );
+  finish_test();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "random": test_random();
+    "plane": test_plane();
+    "corners": test_corners();
+    "errors": test_errors();
+    "invalidate": test_invalidate();
+    "overlap": test_overlap();
+    "backpressure": test_backpressure();
+    "set_full": test_set_full();
+    "registers": test_registers();
+    "reset": test_reset();
+    "latency": test_latency();
+    "throughput": test_throughput();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+  report_verdict();
+endtask
