@@ -113,8 +113,9 @@ always @(posedge clk or negedge rst_n or posedge rst_n) begin
     status_shadow |= responded_bits;
 
     if (presented == null) begin
-      if (send_pause || send_queue.size() == 0 || (req_gap > 0 && chance(req_gap)) ||
-          send_queue[0].idle_before != 0) begin
+      if (send_pause || send_queue.size() == 0 || (req_gap > 0 && chance(
+              req_gap
+          )) || send_queue[0].idle_before != 0) begin
         if (!send_pause && send_queue.size() != 0 && send_queue[0].idle_before != 0)
           send_queue[0].idle_before--;
         req_valid <= 1'b0;
@@ -233,7 +234,7 @@ function automatic bit slot_register(logic [ApbAddrW-1:0] address, output int un
   kind = SlotCtrl;
   if (address < SmpRegSlot || address[1:0] != 2'b00) return 0;
   offset = 32'(address - SmpRegSlot);
-  slot = offset / SmpSlotStride;
+  slot   = offset / SmpSlotStride;
   if (slot >= Cfg.num_slots) return 0;
   case (offset % SmpSlotStride)
     0: kind = SlotCtrl;
@@ -361,7 +362,8 @@ task automatic apb_write(input logic [ApbAddrW-1:0] address, input logic [ApbDat
   bit error;
   apb_access(address, 1'b1, data, strobe, rdata, error);
   if (!apb_aborted && error != !mapped(address))
-    tb_error($sformatf("APB write %h: PSLVERR %0d, expected %0d", address, error, !mapped(address)));
+    tb_error($sformatf("APB write %h: PSLVERR %0d, expected %0d", address, error, !mapped(address)
+             ));
 endtask
 
 task automatic apb_read(input logic [ApbAddrW-1:0] address, output logic [ApbDataW-1:0] data,

@@ -22,8 +22,7 @@ task automatic part_end(bit no_reads = 0);
 endtask
 
 function automatic krl_smp_item corner_sample(int unsigned slot, fp32_t u, fp32_t v, int lod,
-                                              int lod_minor, int axis_u = 16384,
-                                              int axis_v = 0);
+                                              int lod_minor, int axis_u = 16384, int axis_v = 0);
   krl_smp_item item = new();
   item.req.slot = SlotW'(slot);
   item.req.u = u;
@@ -57,11 +56,11 @@ task automatic part_level_clamp();
   set_slot(1, with_modes(mipped, KrlSmpEdge, KrlSmpMirror, 4, 0));
   set_slot(2, with_modes(short_chain, KrlSmpRepeat, KrlSmpBorder, 2, 1));
   foreach (lods[i])
-  for (int slot = 0; slot < 3; slot++) begin
-    queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i]);
-    queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i] - 1024);
-    queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i] - 300);
-  end
+    for (int slot = 0; slot < 3; slot++) begin
+      queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i]);
+      queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i] - 1024);
+      queue_random_axis(slot, unit_coordinate(), unit_coordinate(), lods[i], lods[i] - 300);
+    end
   part_end();
 
   // A 16-probe footprint on a one-level texture keeps its spacing, far beyond the texture.
@@ -74,8 +73,15 @@ task automatic part_level_clamp();
     set_slot(1, with_modes(tall, krl_smp_wrap_e'(3 - wrap), krl_smp_wrap_e'(wrap), 4, 1));
     foreach (probe_lods[i])
     for (int slot = 0; slot < 2; slot++) begin
-      queue_sample(corner_sample(slot, unit_coordinate(), unit_coordinate(), probe_lods[i],
-                                 probe_lods[i] - 1024, slot == 0 ? 16384 : 0, slot == 0 ? 0 : 16384));
+      queue_sample(corner_sample(
+                   slot,
+                   unit_coordinate(),
+                   unit_coordinate(),
+                   probe_lods[i],
+                   probe_lods[i] - 1024,
+                   slot == 0 ? 16384 : 0,
+                   slot == 0 ? 0 : 16384
+                   ));
       queue_random_axis(slot, unit_coordinate(), unit_coordinate(), probe_lods[i],
                         probe_lods[i] - 1025);
       queue_random_axis(slot, edge_coordinate(), edge_coordinate(), probe_lods[i],
@@ -130,14 +136,14 @@ task automatic part_wrap_edges();
   part_begin("every wrap mode at every edge");
   texture = make_texture(KrlSmpRgba8, 4, 3, 2);
   for (int wrap_u = 0; wrap_u < 4; wrap_u++)
-  for (int wrap_v = 0; wrap_v < 4; wrap_v++) begin
-    set_slot(0, with_modes(texture, krl_smp_wrap_e'(wrap_u), krl_smp_wrap_e'(wrap_v), 0, 1), 0);
-    foreach (edges[i]) begin
-      queue_sample(corner_sample(0, edges[i], edges[$urandom_range(edges.size()-1)], 0, 0));
-      queue_sample(corner_sample(0, edges[$urandom_range(edges.size()-1)], edges[i], 128, 128));
+    for (int wrap_v = 0; wrap_v < 4; wrap_v++) begin
+      set_slot(0, with_modes(texture, krl_smp_wrap_e'(wrap_u), krl_smp_wrap_e'(wrap_v), 0, 1), 0);
+      foreach (edges[i]) begin
+        queue_sample(corner_sample(0, edges[i], edges[$urandom_range(edges.size()-1)], 0, 0));
+        queue_sample(corner_sample(0, edges[$urandom_range(edges.size()-1)], edges[i], 128, 128));
+      end
+      drain();
     end
-    drain();
-  end
   part_end();
 endtask
 
@@ -153,7 +159,7 @@ task automatic part_border();
   };
   part_begin("border");
   texture = make_texture(KrlSmpSrgba8, 5, 5, 6);
-  linear = make_texture(KrlSmpRgba8, 5, 4, 6);
+  linear  = make_texture(KrlSmpRgba8, 5, 4, 6);
   set_slot(0, with_modes(texture, KrlSmpBorder, KrlSmpBorder, 0, 1));
   set_slot(1, with_modes(linear, KrlSmpBorder, KrlSmpRepeat, 2, 1));
   set_slot(2, with_modes(linear, KrlSmpEdge, KrlSmpBorder, 2, 0));
@@ -169,12 +175,12 @@ task automatic part_border();
 
   part_begin("border only");
   foreach (outside[i])
-  foreach (outside[j]) begin
-    queue_sample(corner_sample(0, outside[i], outside[j], 0, 0));
-    queue_sample(corner_sample(0, outside[i], outside[j], 640, 640));
-    if (!(outside[i] inside {32'hbf00_0000, 32'h3fc0_0000}))
-      queue_sample(corner_sample(1, outside[j], outside[i], 256, 256));
-  end
+    foreach (outside[j]) begin
+      queue_sample(corner_sample(0, outside[i], outside[j], 0, 0));
+      queue_sample(corner_sample(0, outside[i], outside[j], 640, 640));
+      if (!(outside[i] inside {32'hbf00_0000, 32'h3fc0_0000}))
+        queue_sample(corner_sample(1, outside[j], outside[i], 256, 256));
+    end
   part_end(1);
 endtask
 
@@ -203,11 +209,11 @@ task automatic part_footprints();
   part_begin("lod below lod_minor");
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
   foreach (above[i])
-  for (int k = 0; k < 6; k++) begin
-    int lod = int'($urandom_range(2400)) - 600;
-    int lod_minor = lod + above[i] > 8191 ? 8191 : lod + above[i];
-    queue_random_axis(0, unit_coordinate(), unit_coordinate(), lod, lod_minor);
-  end
+    for (int k = 0; k < 6; k++) begin
+      int lod = int'($urandom_range(2400)) - 600;
+      int lod_minor = lod + above[i] > 8191 ? 8191 : lod + above[i];
+      queue_random_axis(0, unit_coordinate(), unit_coordinate(), lod, lod_minor);
+    end
   part_end();
 endtask
 
@@ -215,7 +221,7 @@ task automatic part_huge();
   krl_smp_slot_t wide, square;
   int exponents[] = '{24, 41, 100};
   part_begin("huge coordinates");
-  wide = make_texture(KrlSmpRgba8, 12, 0, 1);
+  wide   = make_texture(KrlSmpRgba8, 12, 0, 1);
   square = make_texture(KrlSmpRg8, 6, 6, 7);
   for (int wrap = 0; wrap < 4; wrap++) begin
     set_slot(0, with_modes(wide, krl_smp_wrap_e'(wrap), krl_smp_wrap_e'(wrap), 4, 1));
@@ -227,11 +233,26 @@ task automatic part_huge();
       fp32_t v = fp32_power(sign[1], exponents[i], 1);
       queue_sample(corner_sample(slot, u, v, 0, 0));
       queue_sample(corner_sample(slot, u, unit_coordinate(), 5248, 5248 - 1024));
-      queue_random_axis(slot, fp32_power(sign[0], exponents[i], 0), fp32_power(
-                        sign[1], exponents[i], 0), 2600, 1500);
+      u = fp32_power(sign[0], exponents[i], 0);
+      v = fp32_power(sign[1], exponents[i], 0);
+      queue_random_axis(slot, u, v, 2600, 1500);
     end
     drain();
   end
+  part_end();
+endtask
+
+// Line addresses wrap at the top of the address space.
+task automatic part_address_wrap();
+  krl_smp_slot_t texture;
+  logic [47:0] top = 48'((64'h1 << Cfg.addr_w) - 64'h800);
+  part_begin("address wrap");
+  used_regions.push_back(16'(top >> 32));
+  used_regions.push_back('0);
+  texture = make_texture(KrlSmpRgba8, 5, 5, 6, top);
+  set_slot(0, random_modes(texture));
+  set_slot(1, random_modes(texture));
+  for (int k = 0; k < 200; k++) queue_sample(random_sample(k % 2, 0));
   part_end();
 endtask
 
@@ -276,6 +297,7 @@ task automatic test_corners();
   part_border();
   part_footprints();
   part_huge();
+  part_address_wrap();
   part_screened();
   figures_extra = $sformatf(", parts %0d", parts_run);
   finish_test();
@@ -304,12 +326,26 @@ task automatic test_registers();
   // Reset values
   foreach (fixed[i]) apb_expect(fixed[i], "reset value");
   for (int k = 0; k < Cfg.num_slots; k++)
-  for (int offset = 0; offset < 12; offset += 4)
-  apb_expect(SmpRegSlot + ApbAddrW'(k * SmpSlotStride + offset), "slot reset value");
+    for (int offset = 0; offset < 12; offset += 4)
+      apb_expect(SmpRegSlot + ApbAddrW'(k * SmpSlotStride + offset), "slot reset value");
 
   // Unmapped and misaligned addresses
-  unmapped = '{12'h014, 12'h018, 12'h01c, 12'h030, 12'h0fc, 12'h001, 12'h002, 12'h003, 12'h022,
-               12'h101, 12'h106, 12'h10b, 12'hffc, 12'h800};
+  unmapped = '{
+      12'h014,
+      12'h018,
+      12'h01c,
+      12'h030,
+      12'h0fc,
+      12'h001,
+      12'h002,
+      12'h003,
+      12'h022,
+      12'h101,
+      12'h106,
+      12'h10b,
+      12'hffc,
+      12'h800
+  };
   for (int k = 0; k < Cfg.num_slots; k++) unmapped.push_back(SmpRegSlot + ApbAddrW'(k * 16 + 12));
   if (Cfg.num_slots < 16) unmapped.push_back(SmpRegSlot + ApbAddrW'(Cfg.num_slots * 16));
   repeat (20) begin
@@ -324,10 +360,10 @@ task automatic test_registers();
 
   // Read-only registers ignore writes, and CTRL reads zero.
   foreach (fixed[i])
-  if (fixed[i] inside {SmpRegId, SmpRegSizes, SmpRegQueues}) begin
-    apb_write(fixed[i], $urandom, 4'($urandom));
-    apb_expect(fixed[i], "read-only after a write");
-  end
+    if (fixed[i] inside {SmpRegId, SmpRegSizes, SmpRegQueues}) begin
+      apb_write(fixed[i], $urandom, 4'($urandom));
+      apb_expect(fixed[i], "read-only after a write");
+    end
   apb_write(SmpRegCtrl, 32'hffff_fffe, 4'hf);
   apb_expect(SmpRegCtrl, "write-only");
 
@@ -340,8 +376,9 @@ task automatic test_registers();
     if (offset == 0 && coin()) data[0] = 1'b0;
     apb_write(address, data, 4'($urandom));
     apb_expect(address, "slot register readback");
-    if (coin()) apb_expect(SmpRegSlot + ApbAddrW'(slot * SmpSlotStride + 4 * $urandom_range(2)),
-                           "slot register");
+    if (coin())
+      apb_expect(SmpRegSlot + ApbAddrW'(slot * SmpSlotStride + 4 * $urandom_range(2)),
+                 "slot register");
   end
   // The levels limit follows the sizes written with it.
   for (int k = 0; k < 40; k++) begin
@@ -361,7 +398,8 @@ task automatic test_registers();
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
   set_slot(1, with_modes(texture, KrlSmpMirror, KrlSmpBorder, 2, 0));
   apb_write(SmpRegStatus, 32'h7, 4'h1);
-  for (int i = 0; i < SmpNumCounters; i++) apb_write(SmpRegSamples + ApbAddrW'(4 * i), $urandom, 4'(i));
+  for (int i = 0; i < SmpNumCounters; i++)
+    apb_write(SmpRegSamples + ApbAddrW'(4 * i), $urandom, 4'(i));
   check_counters();
   memory.set_response(AddrW'(longint'(texture.base_line) << 6), AxiRespSlverr);
   repeat (300) queue_sample(random_sample($urandom_range(2), 1));
@@ -411,7 +449,8 @@ task automatic test_registers();
   queue_sample(corner_sample(0, 32'h3e80_0000, 32'h3e80_0000, 0, 0));
   drain();
   if (ar_total != reads_before)
-    tb_error($sformatf("%0d lines read again after CTRL writes without bit 0", ar_total - reads_before));
+    tb_error($sformatf(
+             "%0d lines read again after CTRL writes without bit 0", ar_total - reads_before));
   apb_write(SmpRegCtrl, 32'h1, 4'h1);
   queue_sample(corner_sample(0, 32'h3e80_0000, 32'h3e80_0000, 0, 0));
   drain();
@@ -422,10 +461,10 @@ endtask
 // Reset in mid-traffic, then an APB access and a request in the first cycle after reset
 task automatic test_reset();
   krl_smp_slot_t at_zero;
-  int unsigned first_ok = 0;
-  int unsigned enabled = 4;
+  int unsigned   first_ok = 0;
+  int unsigned   enabled = 4;
   start();
-  req_gap = 0.1;
+  req_gap   = 0.1;
   rsp_stall = 0.2;
   memory_stalls(0.05, 0.05);
   // A texture at base zero can be enabled by one CTRL write after reset.
@@ -435,6 +474,7 @@ task automatic test_reset();
 
   for (int round = 0; round < 10; round++) begin
     krl_smp_item first;
+    logic [31:0] enable_at_zero = ctrl_word_raw(random_modes(at_zero), 1);
     logic [31:0] data;
     bit error;
     for (int k = 0; k < enabled; k++) set_slot(k, random_modes(textures[k]));
@@ -469,14 +509,14 @@ task automatic test_reset();
       // Setup phase in cycle 0
       #0.1;
       rst_n = 1'b1;
-      apb_setup(SmpRegSlot, 1'b1, ctrl_word_raw(with_modes(at_zero, KrlSmpRepeat, KrlSmpEdge, 1, 1),
-                                                 1), 4'hf);
+      apb_setup(SmpRegSlot, 1'b1, enable_at_zero, 4'hf);
       @(posedge clk);
       #0.1;
       apb_complete(data, error);
       if (apb_wait_states != 0 || error)
-        tb_error($sformatf("APB access set up in cycle 0: %0d wait states, PSLVERR %0d",
-                           apb_wait_states, error));
+        tb_error(
+            $sformatf(
+            "APB access set up in cycle 0: %0d wait states, PSLVERR %0d", apb_wait_states, error));
     end else begin
       // Setup phase in the last cycle of reset, access phase in cycle 0
       #0.1;
@@ -486,17 +526,21 @@ task automatic test_reset();
       rst_n = 1'b1;
       apb_complete(data, error);
       if (apb_wait_states != 1 || error || data != SmpIdValue)
-        tb_error($sformatf("APB read in cycle 0: %0d wait states, PSLVERR %0d, data %h",
-                           apb_wait_states, error, data));
+        tb_error($sformatf(
+                 "APB read in cycle 0: %0d wait states, PSLVERR %0d, data %h",
+                 apb_wait_states,
+                 error,
+                 data
+                 ));
     end
     while (!accepted_since_reset) @(posedge clk);
     if (first_accept_after_reset != 1)
-      tb_error($sformatf("request presented in cycle 0 accepted in cycle %0d",
-                         first_accept_after_reset));
+      tb_error($sformatf(
+               "request presented in cycle 0 accepted in cycle %0d", first_accept_after_reset));
     else first_ok++;
     drain();
   end
-  figures_extra = $sformatf(", resets %0d, first-cycle requests accepted in cycle 1: %0d", 10,
-                            first_ok);
+  figures_extra =
+      $sformatf(", resets %0d, first-cycle requests accepted in cycle 1: %0d", 10, first_ok);
   finish_test();
 endtask

@@ -166,7 +166,9 @@ package krl_smp_tb_pkg;
                  "model: status %s with poisoned lines %0d: %s",
                  rsp.status.name(),
                  poisoned,
-                 smp_describe(item.slot, item.req)
+                 smp_describe(
+                     item.slot, item.req
+                 )
                  ));
       return rsp;
     endfunction
@@ -200,12 +202,13 @@ package krl_smp_tb_pkg;
 
     function automatic void accept(krl_smp_item item, krl_smp_slot_t slot, longint unsigned cycle);
       krl_smp_rsp_t rsp;
+      longint unsigned lines[$];
       item.slot = slot;
       item.accept_cycle = cycle;
       item.allowed.delete();
-      item.lines.delete();
-      smp_lines(slot, item.req, item.lines);
-      item.quads = smp_quads(slot, item.req);
+      smp_lines(slot, item.req, lines);
+      item.lines   = lines;
+      item.quads   = smp_quads(slot, item.req);
       item.lookups = smp_lookups(slot, item.req);
       if (mixed_window) expect_mixed(item, old_memory);
       else begin
@@ -213,7 +216,7 @@ package krl_smp_tb_pkg;
         item.allowed.push_back(rsp);
         if (item.either_fetch && rsp.status == KrlSmpStOk) begin
           rsp.status = KrlSmpStFetch;
-          rsp.color = '0;
+          rsp.color  = '0;
           item.allowed.push_back(rsp);
         end
       end
@@ -233,9 +236,13 @@ package krl_smp_tb_pkg;
       if (item.allowed[0].status != expected || item.allowed[0].color != '0)
         tb_error($sformatf(
                  "model: screened sample gives %s, expected %s: %s",
-                 format_rsp(item.allowed[0]),
+                 format_rsp(
+                     item.allowed[0]
+                 ),
                  expected.name(),
-                 smp_describe(item.slot, item.req)
+                 smp_describe(
+                     item.slot, item.req
+                 )
                  ));
       if (item.quads != 1 || item.lookups != 0 || item.lines.size() != 0)
         tb_error($sformatf(
@@ -266,9 +273,13 @@ package krl_smp_tb_pkg;
                  item.part == "" ? "" : {item.part, ": "},
                  accepted - pending.size() - 1,
                  item.accept_cycle,
-                 format_rsp(rsp),
+                 format_rsp(
+                     rsp
+                 ),
                  text,
-                 smp_describe(item.slot, item.req, memory)
+                 smp_describe(
+                     item.slot, item.req, memory
+                 )
                  ));
       end
       if (item.either_fetch && matched) begin

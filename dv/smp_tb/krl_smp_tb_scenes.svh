@@ -13,7 +13,7 @@ function automatic logic [47:0] alloc_base(longint unsigned bytes);
   bit taken;
   do begin
     region = 16'($urandom) & 16'(base_hi_mask());
-    taken = 0;
+    taken  = 0;
     foreach (used_regions[i]) taken |= used_regions[i] == region;
   end while (taken);
   used_regions.push_back(region);
@@ -36,7 +36,7 @@ endfunction
 function automatic krl_smp_slot_t make_texture(krl_smp_format_e format, int unsigned log2_width,
                                                int unsigned log2_height, int unsigned levels,
                                                logic [47:0] base = '0);
-  krl_smp_slot_t fields = texture_fields(format, log2_width, log2_height, levels);
+  krl_smp_slot_t   fields = texture_fields(format, log2_width, log2_height, levels);
   longint unsigned bytes = smp_texture_bytes(fields);
   if (base == '0) base = alloc_base(bytes);
   fields.base_line = LineAddrW'(base >> 6);
@@ -53,7 +53,7 @@ function automatic void rewrite_texture(krl_smp_slot_t fields);
   for (longint unsigned offset = 0; offset < bytes; offset += 64'(BeatBytes)) begin
     beat_t value;
     for (int i = 0; i < BeatWords; i++) value[32*i+:32] = $urandom;
-    memory.beats[memory.beat_index(AddrW'(base + offset))] = value;
+    memory.beats[memory.beat_index(AddrW'(base+offset))] = value;
   end
 endfunction
 
@@ -72,35 +72,43 @@ function automatic int unsigned level_max(krl_smp_slot_t fields);
   return 32'(fields.log2_width > fields.log2_height ? fields.log2_width : fields.log2_height) + 1;
 endfunction
 
+function automatic bit fits(krl_smp_slot_t fields);
+  return smp_texture_bytes(fields) <= texture_bytes_max;
+endfunction
+
 // A texture of random size, format and level count within the byte budget
 function automatic krl_smp_slot_t random_texture();
   krl_smp_format_e format;
   int unsigned log2_width, log2_height, levels;
   krl_smp_slot_t fields;
+  int unsigned   shape;
   do begin
     format = krl_smp_format_e'($urandom_range(3));
-    case ($urandom_range(5))
+    shape  = $urandom_range(5);
+    case (shape)
       0: begin
-        log2_width = $urandom_range(2);
+        log2_width  = $urandom_range(2);
         log2_height = $urandom_range(2);
       end
       1: begin
-        log2_width = 12;
+        log2_width  = 12;
         log2_height = $urandom_range(4);
       end
       2: begin
-        log2_width = $urandom_range(4);
+        log2_width  = $urandom_range(4);
         log2_height = 12;
       end
       default: begin
-        log2_width = $urandom_range(10);
+        log2_width  = $urandom_range(10);
         log2_height = $urandom_range(10);
       end
     endcase
     levels = $urandom_range(level_max(texture_fields(format, log2_width, log2_height, 1)), 1);
     if (coin()) levels = level_max(texture_fields(format, log2_width, log2_height, 1));
     fields = texture_fields(format, log2_width, log2_height, levels);
-  end while (smp_texture_bytes(fields) > texture_bytes_max);
+  end while (!fits(
+      fields
+  ));
   return make_texture(format, log2_width, log2_height, levels);
 endfunction
 
@@ -116,8 +124,10 @@ function automatic krl_smp_slot_t with_modes(krl_smp_slot_t fields, krl_smp_wrap
 endfunction
 
 function automatic krl_smp_slot_t random_modes(krl_smp_slot_t fields);
-  return with_modes(fields, krl_smp_wrap_e'($urandom_range(3)), krl_smp_wrap_e'($urandom_range(3)),
-                    $urandom_range(4), coin());
+  krl_smp_wrap_e wrap_u = krl_smp_wrap_e'($urandom_range(3));
+  krl_smp_wrap_e wrap_v = krl_smp_wrap_e'($urandom_range(3));
+  int unsigned   aniso_log2 = $urandom_range(4);
+  return with_modes(fields, wrap_u, wrap_v, aniso_log2, coin());
 endfunction
 
 // CTRL word for the fields, sometimes with values that the register block must limit to them
@@ -130,7 +140,7 @@ function automatic logic [31:0] ctrl_word_raw(krl_smp_slot_t fields, bit vary);
     word[15:12] = 4'($urandom_range(15, level_max(fields)));
   if (fields.levels == 1 && coin()) word[15:12] = 4'h0;
   if (32'(fields.aniso_log2) == AnisoLog2Max && coin()) word[24:22] = 3'($urandom_range(7, 4));
-  word[3:1] = 3'($urandom);
+  word[3:1]   = 3'($urandom);
   word[31:26] = 6'($urandom);
   return word;
 endfunction
@@ -140,9 +150,9 @@ task automatic set_slot(int unsigned slot, krl_smp_slot_t fields, bit vary = 1);
   program_slot(slot, fields, ctrl_word_raw(fields, vary));
   @(posedge clk);
   if (slot_shadow[slot] != fields)
-    tb_error($sformatf(
-             "slot %0d: limited fields %p differ from the texture %p", slot, slot_shadow[slot], fields
-             ));
+    tb_error(
+        $sformatf(
+        "slot %0d: limited fields %p differ from the texture %p", slot, slot_shadow[slot], fields));
 endtask
 
 task automatic disable_slot(int unsigned slot);
@@ -151,7 +161,8 @@ endtask
 
 // Coordinates
 function automatic fp32_t edge_coordinate();
-  case ($urandom_range(9))
+  int unsigned pick = $urandom_range(9);
+  case (pick)
     0: return 32'h0000_0000;
     1: return 32'h3f80_0000;  // 1
     2: return 32'hbf80_0000;  // -1
@@ -174,7 +185,8 @@ function automatic fp32_t random_coordinate(bit allow_special);
   if (pick < 950) return fp32_power(coin(), -int'($urandom_range(126, 1)), chance(0.3));
   if (pick < 970) return {1'b0 ^ coin(), 8'h00, 23'($urandom)};  // subnormal or zero
   if (pick < 985 || !allow_special) return to_fp32(uniform(0.0, 1.0));
-  case ($urandom_range(2))
+  pick = $urandom_range(2);
+  case (pick)
     0: return {coin(), 8'hff, 23'h0};  // infinity
     1: return {coin(), 8'hff, 1'b1, 22'($urandom)};  // quiet NaN
     default: return {coin(), 8'hff, 1'b0, 22'($urandom) | 22'h1};  // signalling NaN
@@ -208,8 +220,7 @@ function automatic void random_axis(krl_smp_item item);
   end
 endfunction
 
-function automatic void random_lod(krl_smp_item item, krl_smp_slot_t fields,
-                                   footprint_e footprint);
+function automatic void random_lod(krl_smp_item item, krl_smp_slot_t fields, footprint_e footprint);
   real center = uniform(-2.5, real'(fields.levels) + 1.5);
   case (footprint)
     FootIsotropic: begin
@@ -226,8 +237,8 @@ function automatic void random_lod(krl_smp_item item, krl_smp_slot_t fields,
     end
     default: begin
       item.req.lod = SmpLodW'($urandom);
-      item.req.lod_minor =
-          coin() ? SmpLodW'($urandom) : item.req.lod - SmpLodW'($urandom_range(1200));
+      item.req.lod_minor = coin() ? SmpLodW'($urandom) :
+          item.req.lod - SmpLodW'($urandom_range(1200));
     end
   endcase
 endfunction
@@ -261,6 +272,17 @@ function automatic void queue_scan(int unsigned slot, real u0, real v0, real ste
       queue_sample(item);
     end
   end
+endfunction
+
+// A scan at a random place, direction and footprint
+function automatic void queue_random_scan(int unsigned slot, real step, int unsigned columns,
+                                          int unsigned rows, real lod_high);
+  real u0 = uniform(0.0, 1.0);
+  real v0 = uniform(0.0, 1.0);
+  real angle = uniform(0.0, 6.28);
+  real lod = uniform(-1.0, lod_high);
+  real lod_minor = uniform(-1.0, 1.0);
+  queue_scan(slot, u0, v0, step, angle, columns, rows, lod, lod_minor);
 endfunction
 
 // Textured plane

@@ -21,14 +21,15 @@ endtask
 
 task automatic start();
   knobs.read_plusargs();
-  $display("krl_smp_tb: %s", knobs.describe());
+  $display("krl_smp_tb: test %s seed %0d, read latency %0d to %0d", knobs.test_name, knobs.seed,
+           knobs.lat_min, knobs.lat_max);
   release_reset(10);
   start_cycle = cycle;
 endtask
 
 function automatic void open_window();
   accepts_in_window = 0;
-  quads_in_window = 0;
+  quads_in_window   = 0;
 endfunction
 
 task automatic drain(int unsigned limit_cycles = 0);
@@ -78,12 +79,17 @@ function automatic real hit_rate(longint unsigned lookups, longint unsigned read
   return lookups == 0 ? 0.0 : 100.0 * (1.0 - real'(reads) / real'(lookups));
 endfunction
 
+bit verdict_given = 0;
+
+// $finish ends the run only at the end of the time step, so the verdict is printed once.
 function automatic void report_verdict();
   longint unsigned lookups = scoreboard.lookups_total;
+  if (verdict_given) return;
+  verdict_given = 1;
   $display(
       "FIGURES %s: samples %0d, quads %0d, lookups %0d, reads %0d, line hits %.1f%%, cycles %0d, worst latency %0d%s",
-      knobs.test_name, scoreboard.accepted, scoreboard.quads_total, lookups, ar_total,
-      hit_rate(lookups, ar_total), cycle - start_cycle, scoreboard.latency_worst, figures_extra);
+      knobs.test_name, scoreboard.accepted, scoreboard.quads_total, lookups, ar_total, hit_rate(
+      lookups, ar_total), cycle - start_cycle, scoreboard.latency_worst, figures_extra);
   if (error_count == 0) $display("PASS %s", knobs.test_name);
   else $display("FAIL %s (%0d errors)", knobs.test_name, error_count);
   $finish;
@@ -167,7 +173,7 @@ task automatic test_plane();
   krl_smp_slot_t texture;
   start();
   rsp_stall = 0.05;
-  texture = make_texture(krl_smp_format_e'($urandom_range(3)), 9, 9, 10);
+  texture   = make_texture(krl_smp_format_e'($urandom_range(3)), 9, 9, 10);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
   set_slot(1, with_modes(texture, KrlSmpMirror, KrlSmpRepeat, 2, 0));
   queue_plane(0, 48, 32, 1.05, 0.5, 2.0, 0.0);
@@ -184,7 +190,7 @@ task automatic test_errors();
   krl_smp_item directed[$];
   longint unsigned line;
   start();
-  req_gap = 0.1;
+  req_gap   = 0.1;
   rsp_stall = 0.2;
   memory_stalls(0.05, 0.05);
   random_slots(enabled, enabled);
@@ -203,9 +209,7 @@ task automatic test_errors();
   end
   repeat (1500) queue_sample(random_sample(random_slot(enabled), 0));
   // Coherent scans read each poisoned line from many queued quads.
-  for (int k = 0; k < 4; k++)
-    queue_scan($urandom_range(enabled - 1), uniform(0.0, 1.0), uniform(0.0, 1.0), 0.004, uniform(
-               0.0, 6.28), 16, 8, uniform(-1.0, 3.0), uniform(-1.0, 1.0));
+  for (int k = 0; k < 4; k++) queue_random_scan($urandom_range(enabled - 1), 0.004, 16, 8, 3.0);
   drain();
 
   // Transient error: a line fails once and then reads clean.
@@ -247,13 +251,15 @@ task automatic test_errors();
   drain();
   // A sample accepted well before the error returned looked the line up while it was pending.
   foreach (directed[k])
-  if (directed[k].accept_cycle + 40 < error_done_cycle[line] && directed[k].seen.status != KrlSmpStFetch)
-    tb_error($sformatf(
-             "transient error: sample accepted at %0d, %0d cycles before the error, got %s",
-             directed[k].accept_cycle,
-             error_done_cycle[line] - directed[k].accept_cycle,
-             format_rsp(directed[k].seen)
-             ));
+    if (directed[k].accept_cycle + 40 < error_done_cycle[line] && directed[k].seen.status != KrlSmpStFetch)
+      tb_error($sformatf(
+               "transient error: sample accepted at %0d, %0d cycles before the error, got %s",
+               directed[k].accept_cycle,
+               error_done_cycle[line] - directed[k].accept_cycle,
+               format_rsp(
+                   directed[k].seen
+               )
+               ));
   figures_extra = $sformatf(
       ", poisoned lines %0d, fetch errors %0d, transient either-outcome %0d error %0d clean",
       poisoned,
@@ -282,8 +288,8 @@ task automatic test_invalidate();
   memory_latency(120, 200);
   for (int slot = 0; slot < 4; slot++) begin
     krl_smp_slot_t texture;
-    texture = make_texture(krl_smp_format_e'($urandom_range(3)), $urandom_range(6, 2), $urandom_range(
-                           6, 2), 3);
+    texture = make_texture(krl_smp_format_e'($urandom_range(3)), $urandom_range(6, 2),
+                           $urandom_range(6, 2), 3);
     set_slot(slot, random_modes(texture));
   end
   for (int round = 0; round < 8; round++) begin
@@ -303,9 +309,10 @@ task automatic test_invalidate();
     if (scoreboard.mixed_window) tb_error("invalidate write did not complete");
     // Anisotropic samples only where the round drains, so that every sample outstanding at the
     // next rewrite reads few lines.
-    repeat (80)
-    queue_sample(round % 2 == 1 ? random_sample($urandom_range(3), 0) : isotropic_sample(
-                 $urandom_range(3)));
+    for (int k = 0; k < 80; k++) begin
+      int unsigned slot = $urandom_range(3);
+      queue_sample(round % 2 == 1 ? random_sample(slot, 0) : isotropic_sample(slot));
+    end
     if (round % 2 == 1) drain();
   end
   drain();
@@ -338,9 +345,7 @@ task automatic test_overlap();
   set_slot(4, with_modes(first, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
   for (int chunk = 0; chunk < 6; chunk++) begin
     repeat (200) queue_sample(random_sample($urandom_range(4), 0));
-    for (int slot = 0; slot < 4; slot++)
-      queue_scan(slot, uniform(0.0, 0.3), uniform(0.0, 0.3), 0.01, uniform(0.0, 6.28), 8, 4, uniform(
-                 -1.0, 2.0), uniform(-1.0, 1.0));
+    for (int slot = 0; slot < 4; slot++) queue_random_scan(slot, 0.01, 8, 4, 2.0);
     wait_cycles($urandom_range(800, 100));
   end
   drain();
@@ -349,7 +354,7 @@ task automatic test_overlap();
 endtask
 
 task automatic test_backpressure();
-  krl_smp_slot_t texture;
+  krl_smp_slot_t   texture;
   longint unsigned held_quads[$];
   start();
   texture = make_texture(KrlSmpRgba8, 8, 8, 9);
@@ -426,9 +431,8 @@ task automatic test_set_full();
   finish_test();
 endtask
 
-task automatic throughput_phase(string phase, int unsigned slot, real lod,
-                                                 real lod_minor, output real rate,
-                                                 output real hits);
+task automatic throughput_phase(string phase, int unsigned slot, real lod, real lod_minor,
+                                output real rate, output real hits);
   longint unsigned lookups_before = scoreboard.lookups_total;
   longint unsigned reads_before = ar_total;
   open_window();
@@ -441,10 +445,12 @@ task automatic throughput_phase(string phase, int unsigned slot, real lod,
            rate, hits, accepts_in_window, quads_in_window);
   if (hits < 90.0)
     tb_error($sformatf(
-             "throughput %s: line hits %.1f%% below the 90%% that the target assumes", phase, hits));
+             "throughput %s: line hits %.1f%% below the 90%% that the target assumes", phase, hits
+             ));
   else if (rate < 0.95)
     tb_error($sformatf(
-             "throughput %s: %.3f quads per clock below 0.95 at %.1f%% line hits", phase, rate, hits));
+             "throughput %s: %.3f quads per clock below 0.95 at %.1f%% line hits", phase, rate, hits
+             ));
 endtask
 
 task automatic test_throughput();

@@ -17,12 +17,20 @@ known_list=dv/smp_tb/known_failures.list
 # see the same file names in every copy of the tree.
 cd "$root" || exit 1
 
+# The rules of dv/smp_tb/tb_opt.mk only speed up the build, and they follow the object names of
+# one Verilator version
+expected=$(sed -n 's/^verilator_version := //p' dv/smp_tb/tb_opt.mk)
+found=$(verilator --version 2>/dev/null | awk '{ print $2 }')
+if [ "$found" != "$expected" ]; then
+  echo "build: dv/smp_tb/tb_opt.mk was written for Verilator $expected and this is ${found:-none}, so its speed-ups may not apply"
+fi
+
 echo "build: verilator into $build/obj_dir"
 config_define=()
 [ -n "${KRL_SMP_CFG:-}" ] && config_define=("-DKRL_SMP_CFG=$KRL_SMP_CFG")
 
 if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
-    --output-split-cfuncs 2000 \
+    --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "-f $root/dv/smp_tb/tb_opt.mk" \
     --top-module krl_smp_tb -Mdir "$build/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -Irtl -Idv/tb -Idv/smp_tb -f rtl/krl_smp.f \
