@@ -249,7 +249,7 @@ task automatic part_address_wrap();
   part_begin("address wrap");
   used_regions.push_back(16'(top >> 32));
   used_regions.push_back('0);
-  texture = make_texture(KrlSmpRgba8, 5, 5, 6, top);
+  texture = make_texture(KrlSmpRgba8, 5, 5, 6, 1, top);
   set_slot(0, random_modes(texture));
   set_slot(1, random_modes(texture));
   for (int k = 0; k < 200; k++) queue_sample(random_sample(k % 2, 0));
@@ -469,7 +469,7 @@ task automatic test_reset();
   memory_stalls(0.05, 0.05);
   // A texture at base zero can be enabled by one CTRL write after reset.
   used_regions.push_back('0);
-  at_zero = make_texture(KrlSmpRgba8, 4, 4, 5, 48'h0);
+  at_zero = make_texture(KrlSmpRgba8, 4, 4, 5, 1, 48'h0);
   for (int k = 1; k < enabled; k++) void'(random_texture());
 
   for (int round = 0; round < 10; round++) begin

@@ -32,13 +32,13 @@ function automatic krl_smp_slot_t texture_fields(krl_smp_format_e format, int un
   return smp_limit_slot(fields, Cfg.addr_w);
 endfunction
 
-// Lays a texture out in memory at base, or at a fresh region when base is zero
+// Lays a texture out in memory at a fresh region, or at base when it is placed
 function automatic krl_smp_slot_t make_texture(krl_smp_format_e format, int unsigned log2_width,
                                                int unsigned log2_height, int unsigned levels,
-                                               logic [47:0] base = '0);
+                                               bit placed = 0, logic [47:0] base = '0);
   krl_smp_slot_t   fields = texture_fields(format, log2_width, log2_height, levels);
   longint unsigned bytes = smp_texture_bytes(fields);
-  if (base == '0) base = alloc_base(bytes);
+  if (!placed) base = alloc_base(bytes);
   fields.base_line = LineAddrW'(base >> 6);
   smp_write_texture(memory, fields);
   texture_bytes_total += bytes;

@@ -297,6 +297,8 @@ task automatic test_invalidate();
     // Quads that reference pending lines are queued when memory changes.
     repeat (60) queue_sample(isotropic_sample($urandom_range(3)));
     wait_cycles($urandom_range(120, 30));
+    // A sample may span one rewrite, not two, so that its lines are old or new.
+    while (scoreboard.pending.size() != 0 && scoreboard.pending[0].mixed) @(posedge clk);
     if (reads_outstanding != 0) with_reads++;
     for (int slot = 0; slot < 4; slot++) old_copy = copy_texture(textures[slot], old_copy);
     for (int slot = 0; slot < 4; slot++) rewrite_texture(textures[slot]);
@@ -333,11 +335,11 @@ task automatic test_overlap();
   req_gap = 0.1;
   rsp_stall = 0.2;
   base = alloc_base(64'h10_0000);
-  first = make_texture(KrlSmpRgba8, 6, 6, 7, base);
+  first = make_texture(KrlSmpRgba8, 6, 6, 7, 1, base);
   // Same bytes under other sizes, formats and tile parities
-  second = make_texture(KrlSmpR8, 7, 6, 3, base + 48'h800);
-  third = make_texture(KrlSmpRgba8, 5, 7, 4, base);
-  fourth = make_texture(KrlSmpRg8, 6, 5, 2, base + 48'h40);
+  second = make_texture(KrlSmpR8, 7, 6, 3, 1, base + 48'h800);
+  third = make_texture(KrlSmpRgba8, 5, 7, 4, 1, base);
+  fourth = make_texture(KrlSmpRg8, 6, 5, 2, 1, base + 48'h40);
   set_slot(0, random_modes(first));
   set_slot(1, random_modes(second));
   set_slot(2, random_modes(third));
