@@ -11,6 +11,7 @@ int unsigned watchdog_cycles = 500;
 // Reads seen on the AXI port since reset
 longint unsigned ar_total = 0;
 int unsigned reads_outstanding = 0;
+int unsigned reads_outstanding_max = 0;
 int unsigned duplicate_reads = 0;
 bit unique_reads = 1;  // no line read again while a read of it is outstanding
 longint unsigned error_done_cycle[longint unsigned];
@@ -43,6 +44,8 @@ longint unsigned last_accept_cycle = 0;
 longint unsigned accepts_in_window = 0;
 longint unsigned quads_in_window = 0;
 int unsigned last_accept_quads = 0;
+longint unsigned accept_cycles[$];
+int unsigned accept_quads[$];
 longint unsigned last_response_cycle = 0;
 bit accepted_since_reset = 0;
 longint unsigned first_accept_after_reset = 0;
@@ -100,6 +103,8 @@ always @(posedge clk or negedge rst_n or posedge rst_n) begin
       accepts_in_window++;
       quads_in_window += 64'(presented.quads);
       last_accept_quads = presented.quads;
+      accept_cycles.push_back(cycle);
+      accept_quads.push_back(presented.quads);
       if (!accepted_since_reset) first_accept_after_reset = cycles_since_reset;
       accepted_since_reset = 1;
       presented = null;

@@ -115,6 +115,7 @@ always @(posedge clk or negedge rst_n) begin
       line_reads[line] = line_reads.exists(line) ? line_reads[line] + 1 : 1;
       id_lines[arid].push_back(line);
       reads_outstanding++;
+      if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
     end
   end
 end

@@ -463,6 +463,7 @@ task automatic test_reset();
   krl_smp_slot_t at_zero;
   int unsigned   first_ok = 0;
   int unsigned   enabled = 4;
+  int unsigned   resets = 16;
   start();
   req_gap   = 0.1;
   rsp_stall = 0.2;
@@ -472,7 +473,7 @@ task automatic test_reset();
   at_zero = make_texture(KrlSmpRgba8, 4, 4, 5, 1, 48'h0);
   for (int k = 1; k < enabled; k++) void'(random_texture());
 
-  for (int round = 0; round < 10; round++) begin
+  for (int round = 0; round < resets; round++) begin
     krl_smp_item first;
     logic [31:0] enable_at_zero = ctrl_word_raw(random_modes(at_zero), 1);
     logic [31:0] data;
@@ -541,6 +542,6 @@ task automatic test_reset();
     drain();
   end
   figures_extra =
-      $sformatf(", resets %0d, first-cycle requests accepted in cycle 1: %0d", 10, first_ok);
+      $sformatf(", resets %0d, first-cycle requests accepted in cycle 1: %0d", resets, first_ok);
   finish_test();
 endtask

@@ -30,6 +30,18 @@ endtask
 function automatic void open_window();
   accepts_in_window = 0;
   quads_in_window   = 0;
+  accept_cycles.delete();
+  accept_quads.delete();
+endfunction
+
+// Quads accepted per clock, leaving out the first samples, which the request buffer takes at
+// once, and the last sample, whose quads issue after its acceptance
+function automatic real accept_rate(int unsigned skip);
+  longint unsigned quads = 0;
+  int unsigned last = accept_cycles.size() - 1;
+  if (accept_cycles.size() < skip + 2) return 0.0;
+  for (int unsigned k = skip; k < last; k++) quads += 64'(accept_quads[k]);
+  return real'(quads) / real'(accept_cycles[last] - accept_cycles[skip]);
 endfunction
 
 task automatic drain(int unsigned limit_cycles = 0);
@@ -87,9 +99,9 @@ function automatic void report_verdict();
   if (verdict_given) return;
   verdict_given = 1;
   $display(
-      "FIGURES %s: samples %0d, quads %0d, lookups %0d, reads %0d, line hits %.1f%%, cycles %0d, worst latency %0d%s",
+      "FIGURES %s: samples %0d, quads %0d, lookups %0d, reads %0d, line hits %.1f%%, cycles %0d%s",
       knobs.test_name, scoreboard.accepted, scoreboard.quads_total, lookups, ar_total, hit_rate(
-      lookups, ar_total), cycle - start_cycle, scoreboard.latency_worst, figures_extra);
+      lookups, ar_total), cycle - start_cycle, figures_extra);
   if (error_count == 0) $display("PASS %s", knobs.test_name);
   else $display("FAIL %s (%0d errors)", knobs.test_name, error_count);
   $finish;
@@ -159,9 +171,9 @@ task automatic test_random();
   memory_stalls(0.1, 0.1);
   random_slots(enabled + 6, enabled);
   $display("random: %0d textures, %0d bytes", textures.size(), texture_bytes_total);
-  for (int chunk = 0; chunk < 12; chunk++) begin
+  for (int chunk = 0; chunk < 24; chunk++) begin
     int unsigned slot = $urandom_range(enabled - 1);
-    repeat (250) queue_sample(random_sample(random_slot(enabled)));
+    repeat (300) queue_sample(random_sample(random_slot(enabled)));
     wait_cycles($urandom_range(1500, 200));
     // A slot changes texture or modes under traffic.
     set_slot(slot, random_modes(textures[$urandom_range(textures.size()-1)]));
@@ -176,8 +188,11 @@ task automatic test_plane();
   texture   = make_texture(krl_smp_format_e'($urandom_range(3)), 9, 9, 10);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
   set_slot(1, with_modes(texture, KrlSmpMirror, KrlSmpRepeat, 2, 0));
+  set_slot(2, with_modes(texture, KrlSmpEdge, KrlSmpBorder, 3, 1));
   queue_plane(0, 48, 32, 1.05, 0.5, 2.0, 0.0);
   queue_plane(1, 48, 32, 0.9, 0.35, 1.5, 0.6);
+  queue_plane(2, 64, 40, 0.8, 0.25, 3.0, -0.4);
+  queue_plane(0, 64, 40, 1.2, 0.8, 0.7, 1.2);
   drain();
   figures_extra = $sformatf(", λ %.2f to %.2f", plane_lod_low, plane_lod_high);
   finish_test();
@@ -207,7 +222,7 @@ task automatic test_errors();
       poisoned++;
     end
   end
-  repeat (1500) queue_sample(random_sample(random_slot(enabled), 0));
+  repeat (3000) queue_sample(random_sample(random_slot(enabled), 0));
   // Coherent scans read each poisoned line from many queued quads.
   for (int k = 0; k < 4; k++) queue_random_scan($urandom_range(enabled - 1), 0.004, 16, 8, 3.0);
   drain();
@@ -345,7 +360,7 @@ task automatic test_overlap();
   set_slot(2, random_modes(third));
   set_slot(3, random_modes(fourth));
   set_slot(4, with_modes(first, KrlSmpRepeat, KrlSmpRepeat, 4, 1));
-  for (int chunk = 0; chunk < 6; chunk++) begin
+  for (int chunk = 0; chunk < 10; chunk++) begin
     repeat (200) queue_sample(random_sample($urandom_range(4), 0));
     for (int slot = 0; slot < 4; slot++) queue_random_scan(slot, 0.01, 8, 4, 2.0);
     wait_cycles($urandom_range(800, 100));
@@ -405,14 +420,14 @@ task automatic test_set_full();
   // A 4096 x 1 texture: tile x of texel x is x / 4, and even tiles share one tag bank.
   texture = make_texture(KrlSmpRgba8, 12, 0, 1);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < 12; round++) begin
     int unsigned set = $urandom_range(smp_sets(Cfg) - 1);
     int unsigned parity = round % 2;
     int unsigned count = Cfg.num_ways + 1 + $urandom_range(4);
     tiles.delete();
     for (int unsigned tile = parity; tile < 1024 && tiles.size() < count; tile += 2)
     if (set_of(64'(texture.base_line) + 64'(tile)) == set && chance(0.5)) tiles.push_back(tile);
-    rsp_stall = round >= 4 ? 0.5 : 0.0;
+    rsp_stall = round >= 8 ? 0.5 : 0.0;
     for (int k = 0; k < 120; k++) begin
       krl_smp_item item = new();
       int unsigned tile = tiles[k%tiles.size()];
@@ -433,18 +448,20 @@ task automatic test_set_full();
   finish_test();
 endtask
 
-task automatic throughput_phase(string phase, int unsigned slot, real lod, real lod_minor,
-                                output real rate, output real hits);
+// A scan of the 256 x 256 texture with a step in level-0 texels
+task automatic throughput_phase(string phase, int unsigned slot, real step, real lod,
+                                real lod_minor, output real rate, output real hits);
   longint unsigned lookups_before = scoreboard.lookups_total;
   longint unsigned reads_before = ar_total;
   open_window();
-  queue_scan(slot, 0.1, 0.2, 0.5 / 256.0, 0.3, 64, 40, lod, lod_minor);
+  reads_outstanding_max = 0;
+  queue_scan(slot, 0.1, 0.2, step / 256.0, 0.3, 64, 40, lod, lod_minor);
   drain();
   hits = hit_rate(scoreboard.lookups_total - lookups_before, ar_total - reads_before);
-  // The last sample's own quads are not inside the window.
-  rate = real'(quads_in_window - 64'(last_accept_quads)) / real'(last_accept_cycle - first_accept_cycle);
-  $display("throughput %s: %.3f quads per clock, line hits %.1f%%, %0d samples, %0d quads", phase,
-           rate, hits, accepts_in_window, quads_in_window);
+  rate = accept_rate(16);
+  $display(
+      "throughput %s, step %.2f: %.3f quads per clock, line hits %.1f%%, %0d samples, reads outstanding at most %0d",
+      phase, step, rate, hits, accepts_in_window, reads_outstanding_max);
   if (hits < 90.0)
     tb_error($sformatf(
              "throughput %s: line hits %.1f%% below the 90%% that the target assumes", phase, hits
@@ -457,25 +474,28 @@ endtask
 
 task automatic test_throughput();
   krl_smp_slot_t texture;
-  real rate[3], hits[3];
+  real rate[6], hits[6];
+  real   steps[2];
+  string kinds[3] = '{"bilinear", "trilinear", "4-probe"};
   start();
   memory_latency(50, 200);
   texture = make_texture(KrlSmpRgba8, 8, 8, 9);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
   set_slot(1, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 1));
   set_slot(2, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 2, 1));
-  throughput_phase("bilinear", 0, -1.0, -1.0, rate[0], hits[0]);
-  throughput_phase("trilinear", 1, 0.5, 0.5, rate[1], hits[1]);
-  throughput_phase("4-probe trilinear", 2, 2.5, 0.5, rate[2], hits[2]);
-  figures_extra = $sformatf(
-      ", quads per clock %.3f bilinear (%.1f%% hits), %.3f trilinear (%.1f%%), %.3f 4-probe (%.1f%%)",
-      rate[0],
-      hits[0],
-      rate[1],
-      hits[1],
-      rate[2],
-      hits[2]
-  );
+  // A dense scan, and a sparse one whose line hits come near the 90% of the target
+  steps[0] = 0.5;
+  steps[1] = real'(knobs.number("sparse_step_percent", 130)) / 100.0;
+  for (int k = 0; k < 2; k++) begin
+    throughput_phase(kinds[0], 0, steps[k], -1.0, -1.0, rate[3*k], hits[3*k]);
+    throughput_phase(kinds[1], 1, steps[k], 0.5, 0.5, rate[3*k+1], hits[3*k+1]);
+    throughput_phase(kinds[2], 2, steps[k], 2.5, 0.5, rate[3*k+2], hits[3*k+2]);
+  end
+  figures_extra = ", quads per clock";
+  for (int k = 0; k < 6; k++)
+    figures_extra = {
+      figures_extra, $sformatf(" %.3f %s (%.1f%% hits)", rate[k], kinds[k%3], hits[k])
+    };
   finish_test();
 endtask
 
