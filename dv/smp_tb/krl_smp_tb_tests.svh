@@ -370,35 +370,43 @@ task automatic test_overlap();
   finish_test();
 endtask
 
+// Quads of the samples in flight, which hold at least every quad in the quad FIFO
+function automatic longint unsigned quads_in_flight();
+  longint unsigned quads = 0;
+  foreach (scoreboard.pending[i]) quads += 64'(scoreboard.pending[i].quads);
+  return quads;
+endfunction
+
 task automatic test_backpressure();
-  krl_smp_slot_t   texture;
+  krl_smp_slot_t texture, compact;
   longint unsigned held_quads[$];
+  string           text = "";
   start();
   texture = make_texture(KrlSmpRgba8, 8, 8, 9);
+  compact = make_texture(KrlSmpRgba8, 3, 3, 4);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpMirror, 4, 1));
-  for (int round = 0; round < 3; round++) begin
-    repeat (500) queue_sample(random_sample(0, 0));
-    open_window();
+  set_slot(1, with_modes(compact, KrlSmpRepeat, KrlSmpEdge, 2, 1));
+  for (int round = 0; round < 4; round++) begin
+    // Samples of the compact texture share its seven lines, so no quad waits to allocate and the
+    // quad FIFO fills. Random samples of the large one fill the sets first.
+    bit shared = round % 2 == 0;
+    repeat (500) queue_sample(random_sample(shared ? 1 : 0, 0));
     hold_responses = 1;
     wait_cycles(3000);
-    held_quads.push_back(quads_in_window);
-    if (quads_in_window < 64'(Cfg.quad_depth))
+    held_quads.push_back(quads_in_flight());
+    if (shared && quads_in_flight() < 64'(Cfg.quad_depth))
       tb_error($sformatf(
-               "backpressure: %0d quads accepted while the response side was held, the quad FIFO holds %0d",
-               quads_in_window,
+               "backpressure: %0d quads in flight after 3000 cycles held, the quad FIFO holds %0d",
+               quads_in_flight(),
                Cfg.quad_depth
                ));
     hold_responses = 0;
-    rsp_stall = round == 2 ? 0.5 : 0.0;
+    rsp_stall = round >= 2 ? 0.5 : 0.0;
     drain();
   end
-  figures_extra = $sformatf(
-      ", quads accepted while held %0d %0d %0d, samples outstanding at most %0d",
-      held_quads[0],
-      held_quads[1],
-      held_quads[2],
-      outstanding_max
-  );
+  foreach (held_quads[i]) text = {text, $sformatf(" %0d", held_quads[i])};
+  figures_extra = $sformatf(", quads in flight while held%s, samples outstanding at most %0d", text,
+                            outstanding_max);
   finish_test();
 endtask
 
