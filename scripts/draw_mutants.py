@@ -111,7 +111,8 @@ def main():
         TABLE.write_text(HEADER)
     rows = [r for r in TABLE.read_text().splitlines()[1:] if r and not r.startswith(("#", "id\t"))]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in rows}
-    next_id = len(rows) + 1
+    # Ids are never reused, so a row that left the table keeps its number
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
 
     pool = []
     for name in args.files:
