@@ -82,3 +82,47 @@ The present and error bits of each line are kept in the data unit. An
 allocation clears them and the last beat of the line's read sets them. A line
 is reallocated only when its count is zero, so no queued quad still waits for
 its old contents.
+
+Pipeline
+========
+
+Every unit passes quads on with valid and ready, and each stage register
+holds its quad while the next stage is full. The table gives each unit's
+latency with nothing stalled. An isotropic sample whose lines are cached
+takes 27 to 29 cycles from request to response in the ``latency`` test.
+
+.. csv-table::
+   :header: "Unit", "Cycles", "From, to"
+   :widths: 20, 10, 70
+
+   "Probe generator", "4", "Request taken, first quad valid"
+   "Address unit", "6", "Quad taken, quad valid at the tags"
+   "Tags", "2", "Quad taken, quad pushed into the quad FIFO"
+   "Data unit", "3", "Quad pushed into an empty FIFO, texels valid at the filter"
+   "Filter", "11", "Last quad of a sample in, response valid"
+
+The probe generator holds up to four requests behind the sample it is
+expanding: a two-entry input buffer and two compute stages. Each quad takes
+its offset c_k from its own probe index, so no quad waits for the one before.
+The address unit forms each axis in four stages (step, offset, position,
+wrap) beside the level start, which is a closed form of the sum of the
+earlier levels' tiles, computed from two bit masks and a small count.
+
+The tags compare a quad's keys in one stage and act in the next. Only the
+acting stage writes keys, so the compare folds in the previous quad's
+allocations by comparing against that quad, and reads valid, stale and
+count bits as they are in the acting cycle. Invalidates, fill errors and
+releases therefore need no correction.
+
+Filter arithmetic
+=================
+
+The bilinear sum of one channel is formed as
+2^16·c0 + 2^8·fx·(c1 − c0) + 2^8·fy·(c2 − c0) + fx·fy·(c3 − c2 − c1 + c0),
+which equals the four-weight sum with three 8-bit multiplies. It is scaled
+by the quad's level weight and added into a 45-bit accumulator, the one
+loop-carried path. The rounding stage splits A into q = ⌊A / 255⌋ and
+r = A mod 255. The binary expansion of A / 255 is q followed by r repeating
+every 8 bits, so five copies of r below q give the round bit and an exact
+sticky bit, and an exact tie can only happen when r is zero. Channels with
+a scale of 65536 are only normalized.
