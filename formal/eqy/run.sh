@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Equivalence of the waived mutant with the product RTL, by eqy
-# Usage: formal/eqy/run.sh [build folder] [mutant ids, M26 by default]
+# Equivalence of the waived mutants with the product RTL, by eqy
+# Usage: formal/eqy/run.sh [build folder] [mutant ids, every waived one by default]
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-$root/build/formal/eqy}")
 shift $(($# > 0 ? 1 : 0))
-ids=("${@:-M26}")
+if [ $# -gt 0 ]; then ids=("$@"); else ids=(M26 M32 M57 M61); fi
 export TMPDIR=/tmp
 mkdir -p "$out"
 status=0
@@ -67,8 +67,31 @@ PY
   fi
 }
 
+# The proofs run side by side.
+pids=()
+
 # The clamp low bound and the minor level it feeds are compared as one cone, because the
 # mutant only matches the product through the relation between the two clamps.
-prove_mutant M26 krl_cone_update m26.match rtl/krl_pkg.sv || status=1
+prove_mutant M26 krl_cone_update m26.match rtl/krl_pkg.sv &
+pids+=($!)
 
+# The count of a quad's lines casts each one-bit line valid to a narrower width, which the sum
+# widens again.
+prove_mutant M32 krl_smp_tags m32.match rtl/krl_pkg.sv rtl/krl_smp_pkg.sv rtl/krl_lowest_set.sv \
+  rtl/krl_rr_pick.sv &
+pids+=($!)
+
+# The sample registers also load on a last marker without a valid term, and nothing reads
+# them until the next valid last term has loaded them again.
+prove_mutant M57 krl_smp_filter m57.match rtl/krl_pkg.sv rtl/krl_smp_pkg.sv rtl/krl_fifo.sv \
+  rtl/krl_fp_lzc.sv rtl/krl_smp_srgb_table.sv rtl/krl_smp_decode.sv rtl/krl_smp_round.sv &
+pids+=($!)
+
+# A size limit of 12 applied to a size of exactly 12 leaves it unchanged.
+prove_mutant M61 krl_smp_regs m61.match rtl/krl_pkg.sv rtl/krl_smp_pkg.sv &
+pids+=($!)
+
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
 exit $status

@@ -27,8 +27,9 @@ files=(
   "dv/unit/smp_filter/tb_smp_filter_pkg.sv"
 )
 
-# Top and parameters of each build: the default queue, a queue of two, and the rounding alone
-builds="filter:tb_krl_smp_filter: filter_depth2:tb_krl_smp_filter:-GRspDepth=2 round:tb_krl_smp_round:"
+# Top and parameters of each build: the default queue, a queue of two, and the rounding alone.
+# BUILDS picks some of them by their full entries, e.g. BUILDS=round:tb_krl_smp_round:
+builds=${BUILDS:-"filter:tb_krl_smp_filter: filter_depth2:tb_krl_smp_filter:-GRspDepth=2 round:tb_krl_smp_round:"}
 
 status=0
 for build in $builds; do
