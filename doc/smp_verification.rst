@@ -136,3 +136,34 @@ Unit testbenches
      - The C header ``sw/krl_smp_regs.h`` against the register block.
    * - ``smp_ref_model``
      - The reference model's self-test.
+
+Mutants
+=======
+
+The sampler's 30 mutants are rows of the one mutant table of the
+repository (``dv/mutants.tsv``), drawn by ``scripts/draw_mutants.py`` across
+its units, half in control logic. They are deliberate test bugs, each
+applied to a copy of the tree by ``make mutants`` and run against the test
+that the table names, which must fail. The row drawn first for the fill
+unit's texel map (M40) stopped at elaboration and left the table, and M62
+was drawn in its place.
+
+.. csv-table::
+   :header: "Unit", "Rows", "Test", "Outcome"
+   :widths: 14, 22, 28, 36
+
+   "Tags", "M32 to M37", "``smp_tags`` unit test", "M33 to M37 killed, M32 equivalent"
+   "Fill unit", "M38, M39, M41, M62", "``smp_fill`` unit test", "killed"
+   "Data unit", "M42 to M45", "``smp_data`` unit test", "killed"
+   "Probe generator", "M46 to M49", "``smp_probe`` unit test", "killed"
+   "Address unit", "M50 to M53", "``smp_probe`` unit test", "killed"
+   "Filter", "M54 to M58", "``smp_filter`` unit test", "M54 to M56 and M58 killed, M57 equivalent"
+   "Register block", "M59 to M61", "top-level ``registers``", "M59 and M60 killed, M61 equivalent"
+
+Three survivors are equivalent to the product, one more than the two that
+may be waived. M32 narrows a cast of a one-bit line valid before a sum that
+widens it again. M57 loads the filter's sample registers also on a last
+marker without a valid term, and nothing reads them before a valid last
+term loads them again. M61 limits a size of exactly 12 to 12. ``make
+formal`` proves each by eqy, and ``dv/mutants_waived.tsv`` gives the
+reasons.
