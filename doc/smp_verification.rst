@@ -165,5 +165,7 @@ may be waived. M32 narrows a cast of a one-bit line valid before a sum that
 widens it again. M57 loads the filter's sample registers also on a last
 marker without a valid term, and nothing reads them before a valid last
 term loads them again. M61 limits a size of exactly 12 to 12. ``make
-formal`` proves each by eqy, and ``dv/mutants_waived.tsv`` gives the
+formal`` proves M32 and M61 by eqy. For M57, eqy did not get past
+partitioning the filter in 15 minutes, so its equivalence rests on the
+reasoning above and is not proved. ``dv/mutants_waived.tsv`` gives the
 reasons.

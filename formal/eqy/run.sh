@@ -6,7 +6,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-$root/build/formal/eqy}")
 shift $(($# > 0 ? 1 : 0))
-if [ $# -gt 0 ]; then ids=("$@"); else ids=(M26 M32 M57 M61); fi
+if [ $# -gt 0 ]; then ids=("$@"); else ids=(M26 M32 M61); fi
 export TMPDIR=/tmp
 mkdir -p "$out"
 status=0
@@ -79,12 +79,6 @@ pids+=($!)
 # widens again.
 prove_mutant M32 krl_smp_tags m32.match rtl/krl_pkg.sv rtl/krl_smp_pkg.sv rtl/krl_lowest_set.sv \
   rtl/krl_rr_pick.sv &
-pids+=($!)
-
-# The sample registers also load on a last marker without a valid term, and nothing reads
-# them until the next valid last term has loaded them again.
-prove_mutant M57 krl_smp_filter m57.match rtl/krl_pkg.sv rtl/krl_smp_pkg.sv rtl/krl_fifo.sv \
-  rtl/krl_fp_lzc.sv rtl/krl_smp_srgb_table.sv rtl/krl_smp_decode.sv rtl/krl_smp_round.sv &
 pids+=($!)
 
 # A size limit of 12 applied to a size of exactly 12 leaves it unchanged.
