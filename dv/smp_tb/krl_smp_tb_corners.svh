@@ -503,8 +503,13 @@ task automatic test_reset();
     repeat ($urandom_range(6, 1)) @(posedge clk);
 
     // First cycle after reset
+    // Samples still queued from before the reset are dropped, and the requester leaves no gap,
+    // so that the new sample is presented in cycle 0.
+    send_queue.delete();
+    req_gap = 0.0;
     first = random_sample(0, 0);
     first.part = "presented in the first cycle after reset";
+    first.idle_before = 0;
     queue_sample(first);
     if (round % 2 == 0) begin
       // Setup phase in cycle 0
@@ -535,6 +540,7 @@ task automatic test_reset();
                  ));
     end
     while (!accepted_since_reset) @(posedge clk);
+    req_gap = 0.1;
     if (first_accept_after_reset != 1)
       tb_error($sformatf(
                "request presented in cycle 0 accepted in cycle %0d", first_accept_after_reset));
