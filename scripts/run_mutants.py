@@ -73,6 +73,9 @@ def run(row, out):
     except subprocess.TimeoutExpired:
         return row, "timeout"
     (root / "test.log").write_text(result.stdout + result.stderr)
+    # Only the log is kept, because 60 copies with their builds would fill the disk.
+    for name in COPY + ["build"]:
+        shutil.rmtree(root / name, ignore_errors=True)
     if result.returncode != 0:
         if "FAIL build" in result.stdout:
             return row, "build error"
