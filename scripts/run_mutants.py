@@ -74,8 +74,8 @@ def run(row, out):
         return row, "timeout"
     (root / "test.log").write_text(result.stdout + result.stderr)
     # Only the log is kept, because 60 copies with their builds would fill the disk.
-    for name in COPY + ["build"]:
-        shutil.rmtree(root / name, ignore_errors=True)
+    for folder in COPY + ["build"]:
+        shutil.rmtree(root / folder, ignore_errors=True)
     if result.returncode != 0:
         if "FAIL build" in result.stdout:
             return row, "build error"
@@ -94,19 +94,7 @@ def main():
     os.environ.setdefault("BUILD_JOBS", "2")
     start = time.monotonic()
 
-    # Units listed as deferred have their rows in the table, but their own tests do not pass
-    # yet, so their rows are reported and not run.
-    deferred = {}
-    deferred_file = Path("dv/mutants_deferred.tsv")
-    if deferred_file.exists():
-        for line in deferred_file.read_text().splitlines()[1:]:
-            unit, reason = line.split("\t", 1)
-            deferred[unit] = reason
     rows = [r for r in load() if not args.ids or r["id"] in args.ids]
-    for row in [r for r in rows if r["unit"] in deferred]:
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\tdeferred\t{deferred[row['unit']]}")
-    held = len([r for r in rows if r["unit"] in deferred])
-    rows = [r for r in rows if r["unit"] not in deferred]
     waived = {}
     waiver_file = Path("dv/mutants_waived.tsv")
     if waiver_file.exists():
@@ -126,8 +114,7 @@ def main():
 
     killed = verdicts.count("killed") + verdicts.count("waived")
     others = len(verdicts) - killed
-    print(f"mutants: {killed} passed, {others} failed, {held} deferred "
-          f"({time.monotonic() - start:.0f}s)")
+    print(f"mutants: {killed} passed, {others} failed ({time.monotonic() - start:.0f}s)")
     sys.exit(0 if others == 0 else 1)
 
 
