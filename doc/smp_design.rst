@@ -33,7 +33,8 @@ Units
    "``krl_smp_tags``", "Four tag banks, lookups, allocation, reference counts, invalidate"
    "``krl_smp_fill``", "AXI4 read master and the writes into the data banks"
    "``krl_smp_data``", "Quad FIFO, present bits, the four data banks, reference release"
-   "``krl_smp_filter``", "Format decode, weights, the exact sum, the rounding to FP32 and the output queue"
+   "``krl_smp_filter``", "Format decode, the exact sum of a sample's quads, the status merge, the rounding to FP32 and the output queue"
+   "``krl_smp_blend``", "Bilinear blend and level weight of one channel, one instance per channel"
    "``krl_smp_srgb_table``", "The constant sRGB table, generated"
    "``krl_smp_regs``", "APB4 registers, slots, counters and status"
 
@@ -121,7 +122,12 @@ The bilinear sum of one channel is formed as
 2^16·c0 + 2^8·fx·(c1 − c0) + 2^8·fy·(c2 − c0) + fx·fy·(c3 − c2 − c1 + c0),
 which equals the four-weight sum with three 8-bit multiplies. It is scaled
 by the quad's level weight and added into a 45-bit accumulator, the one
-loop-carried path. The rounding stage splits A into q = ⌊A / 255⌋ and
+loop-carried path. The blend and the level weight of each channel sit in
+their own ``krl_smp_blend`` (code width 17 for R, G and B, 8 for alpha),
+which holds the three blend stages and the product stage. The filter keeps
+the valid bits, the fractions and the quad's other fields of those stages
+and drives the blends' stage enables, so the layout can place each channel
+as a leaf of its own. The rounding stage splits A into q = ⌊A / 255⌋ and
 r = A mod 255. The binary expansion of A / 255 is q followed by r repeating
 every 8 bits, so five copies of r below q give the round bit and an exact
 sticky bit, and an exact tie can only happen when r is zero. Channels with

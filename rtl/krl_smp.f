@@ -19,6 +19,7 @@ rtl/krl_smp_tags.sv
 rtl/krl_smp_fill.sv
 rtl/krl_smp_data.sv
 rtl/krl_smp_decode.sv
+rtl/krl_smp_blend.sv
 rtl/krl_smp_round.sv
 rtl/krl_smp_filter.sv
 rtl/krl_smp_top.sv

@@ -1,10 +1,10 @@
 // Texture filter: quads in, one rounded sample out
 //
-// Every quad is decoded, weighted bilinearly and by its level weight, and added
-// into an exact integer sum per channel, one quad per clock with no stall. The
-// sum of a sample's last quad is rounded once to FP32 and its response waits in
-// an output queue. The data unit sends a last quad only against a credit for a
-// queue entry, so the queue never overflows and backpressure never drops data.
+// Every quad is decoded, weighted bilinearly and by its level weight in a blend per
+// channel, and added into an exact integer sum per channel, one quad per clock with no
+// stall. The sum of a sample's last quad is rounded once to FP32 and its response waits
+// in an output queue. The data unit sends a last quad only against a credit for a queue
+// entry, so the queue never overflows and backpressure never drops data.
 module krl_smp_filter
   import krl_pkg::*;
   import krl_smp_pkg::*;
@@ -109,17 +109,15 @@ module krl_smp_filter
   end
 
   // Quad stages
-  logic                                     dec_valid_q;
-  quad_info_t                               dec_info_q;
-  logic       [       SubW-1:0]             dec_frac_u_q;
-  logic       [       SubW-1:0]             dec_frac_v_q;
-  logic                                     row_valid_q;
-  quad_info_t                               row_info_q;
-  logic       [       SubW-1:0]             row_frac_v_q;
-  logic       [NumChannels-1:0][BlendW-1:0] quad_sum;
-  logic                                     quad_valid_q;
-  quad_info_t                               quad_info_q;
-  logic       [NumChannels-1:0][BlendW-1:0] quad_sum_q;
+  logic                  dec_valid_q;
+  quad_info_t            dec_info_q;
+  logic       [SubW-1:0] dec_frac_u_q;
+  logic       [SubW-1:0] dec_frac_v_q;
+  logic                  row_valid_q;
+  quad_info_t            row_info_q;
+  logic       [SubW-1:0] row_frac_v_q;
+  logic                  quad_valid_q;
+  quad_info_t            quad_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,39 +143,18 @@ module krl_smp_filter
     end
     if (row_valid_q) begin
       quad_info_q <= row_info_q;
-      quad_sum_q  <= quad_sum;
     end
   end
 
-  // Bilinear blend
-  logic signed [SubW:0] frac_u;
-  logic signed [SubW:0] frac_v;
+  // Blend and level weight per channel
+  logic [NumChannels-1:0][TermW-1:0] term;
 
-  assign frac_u = {1'b0, dec_frac_u_q};
-  assign frac_v = {1'b0, row_frac_v_q};
-
-  // We blend as 2^16 c0 + 2^8 fx (c1 - c0) + 2^8 fy (c2 - c0) + fx fy (c3 - c2 - c1 + c0), one
-  // row and then the column, which takes three 8-bit multiplies per channel instead of four
-  // 16-bit ones. The differences are signed, and every sum is exactly the four-weight sum.
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
     localparam int unsigned CodeW = ch < ColorChannels ? LinearW : UnormW;
-    localparam int unsigned SlopeW = CodeW + 1;
-    localparam int unsigned TwistW = CodeW + 2;
-    localparam int unsigned RowW = CodeW + SubW;
-    localparam int unsigned QuadW = RowW + SubW;
+    localparam int unsigned ChannelTermW = CodeW + 2 * SubW + WeightW;
 
-    logic        [QuadTexels-1:0][CodeW-1:0] code;
-    logic        [     CodeW-1:0]            corner_q;
-    logic signed [    SlopeW-1:0]            slope_u_q;
-    logic signed [    SlopeW-1:0]            slope_v_q;
-    logic signed [    TwistW-1:0]            twist_q;
-    logic signed [        RowW:0]            row;
-    logic signed [        RowW:0]            row_slope;
-    logic        [      RowW-1:0]            row_q;
-    logic signed [        RowW:0]            row_slope_q;
-    logic signed [       QuadW:0]            blend;
-    logic signed [        RowW:0]            corner_scaled;
-    logic signed [       QuadW:0]            row_scaled;
+    logic [QuadTexels-1:0][CodeW-1:0] code;
+    logic [ChannelTermW-1:0] channel_term;
 
     for (genvar t = 0; t < QuadTexels; t++) begin : g_code
       if (ch < ColorChannels) begin : g_color
@@ -187,38 +164,28 @@ module krl_smp_filter
       end
     end
 
-    // Corner, slopes and cross term, each exact in its width
-    always_ff @(posedge clk_i) begin
-      if (in_valid_q) begin
-        corner_q  <= code[0];
-        slope_u_q <= SlopeW'(code[1]) - SlopeW'(code[0]);
-        slope_v_q <= SlopeW'(code[2]) - SlopeW'(code[0]);
-        twist_q   <= TwistW'(code[3]) - TwistW'(code[2]) - TwistW'(code[1]) + TwistW'(code[0]);
-      end
-    end
+    krl_smp_blend #(
+        .CodeW(CodeW)
+    ) u_blend (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .code_valid_i  (in_valid_q),
+        .code_i        (code),
+        .corner_valid_i(dec_valid_q),
+        .frac_u_i      (dec_frac_u_q),
+        .row_valid_i   (row_valid_q),
+        .frac_v_i      (row_frac_v_q),
+        .quad_valid_i  (quad_valid_q),
+        .level_weight_i(quad_info_q.level_weight),
+        .term_o        (channel_term)
+    );
 
-    // Top row at fx, and the bottom row minus the top row
-    assign corner_scaled = {1'b0, corner_q, {SubW{1'b0}}};
-    assign row           = corner_scaled + frac_u * slope_u_q;
-    assign row_slope     = ((RowW + 1)'(slope_v_q) <<< SubW) + frac_u * twist_q;
-
-    always_ff @(posedge clk_i) begin
-      if (dec_valid_q) begin
-        row_q       <= row[RowW-1:0];
-        row_slope_q <= row_slope;
-      end
-    end
-
-    // Column at fy
-    assign row_scaled   = {1'b0, row_q, {SubW{1'b0}}};
-    assign blend        = row_scaled + frac_v * row_slope_q;
-    assign quad_sum[ch] = BlendW'(blend[QuadW-1:0]);
+    assign term[ch] = TermW'(channel_term);
   end
 
-  // Level weight
-  logic                                    term_valid_q;
-  term_info_t                              term_info_q;
-  logic       [NumChannels-1:0][TermW-1:0] term_q;
+  // Term stage
+  logic       term_valid_q;
+  term_info_t term_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,9 +203,6 @@ module krl_smp_filter
       term_info_q.status      <= quad_info_q.status;
       term_info_q.probes_log2 <= quad_info_q.probes_log2;
       term_info_q.srgb        <= quad_info_q.srgb;
-      for (int ch = 0; ch < NumChannels; ch++) begin
-        term_q[ch] <= quad_sum_q[ch] * quad_info_q.level_weight;
-      end
     end
   end
 
@@ -251,7 +215,7 @@ module krl_smp_filter
 
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin
-      acc_next[ch] = (term_info_q.first ? '0 : acc_q[ch]) + SumW'(term_q[ch]);
+      acc_next[ch] = (term_info_q.first ? '0 : acc_q[ch]) + SumW'(term[ch]);
     end
     if (term_info_q.first || status_q == KrlSmpStOk) begin
       status_next = term_info_q.status;
@@ -381,15 +345,6 @@ module krl_smp_filter
     if (in_valid_i && in_i.tag.first) begin
       open_key_q <= in_key;
     end
-  end
-
-  // Blends in range, which leaves the sign bits unused
-  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_blend_checks
-    row_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_q |-> g_channel[ch].row >= 0);
-    blend_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_q |-> g_channel[ch].blend >= 0);
   end
 
   in_valid_known_a :

@@ -22,6 +22,7 @@ files=(
   "rtl/krl_fp_lzc.sv"
   "rtl/krl_smp_srgb_table.sv"
   "rtl/krl_smp_decode.sv"
+  "rtl/krl_smp_blend.sv"
   "rtl/krl_smp_round.sv"
   "rtl/krl_smp_filter.sv"
   "dv/unit/smp_filter/tb_smp_filter_pkg.sv"
