@@ -152,20 +152,45 @@ was drawn in its place.
    :header: "Unit", "Rows", "Test", "Outcome"
    :widths: 14, 22, 28, 36
 
-   "Tags", "M32 to M37", "``smp_tags`` unit test", "M33 to M37 killed, M32 equivalent"
+   "Tags", "M32 to M37", "``smp_tags`` unit test", "M33 to M37 killed, M32 proved equivalent"
    "Fill unit", "M38, M39, M41, M62", "``smp_fill`` unit test", "killed"
    "Data unit", "M42 to M45", "``smp_data`` unit test", "killed"
    "Probe generator", "M46 to M49", "``smp_probe`` unit test", "killed"
    "Address unit", "M50 to M53", "``smp_probe`` unit test", "killed"
-   "Filter", "M54 to M58", "``smp_filter`` unit test", "M54 to M56 and M58 killed, M57 equivalent"
-   "Register block", "M59 to M61", "top-level ``registers``", "M59 and M60 killed, M61 equivalent"
+   "Filter", "M54 to M58", "``smp_filter`` unit test", "M54 to M56 and M58 killed, M57 proved equivalent"
+   "Register block", "M59 to M61", "top-level ``registers``", "M59 and M60 killed, M61 proved equivalent"
 
 Three survivors are equivalent to the product, one more than the two that
 may be waived. M32 narrows a cast of a one-bit line valid before a sum that
-widens it again. M57 loads the filter's sample registers also on a last
-marker without a valid term, and nothing reads them before a valid last
-term loads them again. M61 limits a size of exactly 12 to 12. ``make
-formal`` proves M32 and M61 by eqy. For M57, eqy did not get past
-partitioning the filter in 15 minutes, so its equivalence rests on the
-reasoning above and is not proved. ``dv/mutants_waived.tsv`` gives the
-reasons.
+widens it again. M57 loads the filter's sample registers on every valid
+term and on a stale last marker, not only on a valid last term, and nothing
+reads them before a valid last term loads them again. M61 limits a size of
+exactly 12 to 12. ``make formal`` proves all three with Yosys's equivalence
+passes in ``formal/eqy/run.sh``, which applies each row to a copy by the
+mutant runner's own rule. ``equiv_make`` pairs the signals of product and
+mutant by name, and ``equiv_simple`` proves every pair equal from the cycles
+before it, with the pairs of those cycles taken as equal. The proof
+therefore holds for the two started from one register state, from the
+cycle given by its depth on. In the cycles before, the unpaired registers
+of M57 still hold that common state. The table gives each proof's depth and
+its wall time in ``formal/eqy/run.sh``, which runs the proofs side by side,
+on a machine shared with three layout runs.
+
+.. csv-table::
+   :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time"
+   :widths: 10, 18, 10, 40, 22
+
+   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "446 s"
+   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "293 s"
+   "M61", "``krl_smp_regs``", "1", "none", "203 s"
+
+A leaf that is cut out is removed from both copies. Its outputs become
+inputs that the two share, and its inputs become pairs that must be proved
+equal, so a leaf cut out never hides a difference, and the script refuses
+to cut out a module of the mutated file. For M57 the sample registers and
+the rounding inputs that they drive are left unpaired, because they do
+differ. The rounding's first stage reads them only when the sample valid
+bit is set, and that bit comes from the same valid last term that loaded
+both copies a cycle earlier, so the proof needs the two cycles before that
+stage (depth 2). At depth 1 it is not proved. ``dv/mutants_waived.tsv``
+gives the reasons.
