@@ -180,9 +180,9 @@ on a machine shared with three layout runs.
    :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time"
    :widths: 10, 18, 10, 40, 22
 
-   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "446 s"
-   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "293 s"
-   "M61", "``krl_smp_regs``", "1", "none", "203 s"
+   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "284 s"
+   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "166 s"
+   "M61", "``krl_smp_regs``", "1", "none", "100 s"
 
 A leaf that is cut out is removed from both copies. Its outputs become
 inputs that the two share, and its inputs become pairs that must be proved

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Equivalence of the waived mutants with the product RTL, by eqy and by Yosys's equiv passes
+# Equivalence of the waived mutants with the product RTL, by Yosys's equiv passes
 # Usage: formal/eqy/run.sh [build folder] [mutant ids, every waived one by default]
 set -uo pipefail
 
@@ -42,35 +42,6 @@ mutant_file() {
   awk -F'\t' -v id="$1" '$1 == id { print $4 }' "$root/dv/mutants.tsv"
 }
 
-# eqy, partitioned by matched names
-prove_eqy() {
-  local id=$1 top=$2 match=$3
-  shift 3
-  local file work
-  file=$(mutant_file "$id")
-  work="$out/$id"
-  if [ -z "$file" ] || ! copy_and_apply "$id" "$work" "$@" "$file" >"$out/$id.apply.log" 2>&1; then
-    echo "eqy $id: FAIL (mutant does not apply, see $out/$id.apply.log)"
-    return 1
-  fi
-  local gold_files gate_files
-  gold_files=$(for dep in "$@" "$file"; do echo -n "$work/gold/$dep "; done)
-  gate_files=$(for dep in "$@" "$file"; do echo -n "$work/gate/$dep "; done)
-  sed -e "s|@GOLD_FILES@|$gold_files|g" -e "s|@GATE_FILES@|$gate_files|g" -e "s|@TOP@|$top|g" \
-    -e "/@MATCH@/{r $root/formal/eqy/$match" -e "d}" "$root/formal/eqy/mutant.eqy" >"$work/mutant.eqy"
-  local start end
-  start=$(date +%s)
-  (cd "$work" && timeout "${EQY_TIMEOUT:-900}" eqy -f -d "$work/run" mutant.eqy >"$work/eqy.log" 2>&1)
-  local rc=$?
-  end=$(date +%s)
-  if [ $rc -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
-    echo "eqy $id: equivalent ($((end - start)) s)"
-  else
-    echo "eqy $id: FAIL, not proved equivalent (rc $rc, $((end - start)) s, log $work/eqy.log)"
-    return 1
-  fi
-}
-
 # Yosys equiv_make matches the two copies by signal name, and equiv_simple proves every matched
 # signal equal from the cycles before it, up to the given depth, with every matched signal of
 # those cycles taken as equal on both sides. The leaves given are cut out of both copies: their
@@ -78,6 +49,8 @@ prove_eqy() {
 # equal, which holds because a leaf is a function of its inputs' history. A leaf is never cut
 # out of the file that the mutant changes. The unmatched names are signals that differ between
 # the copies and are left to the proof of the signals that read them.
+# A black box of a leaf with parameters keeps the default port widths, so hierarchy pads the
+# narrower instances' connections. Every connected bit is still a port of the proof.
 prove_equiv() {
   local id=$1 top=$2 depth=$3 leaves=$4 unmatched=$5
   shift 5
@@ -136,24 +109,24 @@ prove_equiv() {
 }
 
 run() {
-  local tool=$1 id=$2
-  shift 2
+  local id=$1
+  shift
   if [[ " ${ids[*]} " =~ " $id " ]]; then
-    "prove_$tool" "$id" "$@"
+    prove_equiv "$id" "$@"
   fi
 }
 
 # The proofs run side by side.
 pids=()
 
-# The clamp low bound and the minor level it feeds are compared as one cone, because the
-# mutant only matches the product through the relation between the two clamps.
-run eqy M26 krl_cone_update m26.match rtl/krl_pkg.sv &
+# When the saturated minor level equals LOD_MAX, the product reaches the same value through
+# its other branches.
+run M26 krl_cone_update 1 "" "" rtl/krl_pkg.sv &
 pids+=($!)
 
 # The count of a quad's lines casts each one-bit line valid to a narrower width, which the sum
 # widens again.
-run equiv M32 krl_smp_tags 1 "krl_lowest_set krl_rr_pick" "" rtl/krl_pkg.sv rtl/krl_smp_pkg.sv \
+run M32 krl_smp_tags 1 "krl_lowest_set krl_rr_pick" "" rtl/krl_pkg.sv rtl/krl_smp_pkg.sv \
   rtl/krl_lowest_set.sv rtl/krl_rr_pick.sv &
 pids+=($!)
 
@@ -161,7 +134,7 @@ pids+=($!)
 # until the next last term loads them again. They differ between the copies, so they are
 # unmatched, and the rounding's first stage is proved from the two cycles before it (at depth 1
 # it is not proved).
-run equiv M57 krl_smp_filter 2 "krl_smp_decode krl_smp_blend" \
+run M57 krl_smp_filter 2 "krl_smp_decode krl_smp_blend" \
   "sample_sum_q sample_srgb_q sample_probes_log2_q sample_info_q u_round.sum_i u_round.srgb_i
    u_round.probes_log2_i u_round.side_i" \
   rtl/krl_pkg.sv rtl/krl_smp_pkg.sv rtl/krl_fifo.sv rtl/krl_fp_lzc.sv rtl/krl_smp_srgb_table.sv \
@@ -169,7 +142,7 @@ run equiv M57 krl_smp_filter 2 "krl_smp_decode krl_smp_blend" \
 pids+=($!)
 
 # A size limit of 12 applied to a size of exactly 12 leaves it unchanged.
-run equiv M61 krl_smp_regs 1 "" "" rtl/krl_pkg.sv rtl/krl_smp_pkg.sv &
+run M61 krl_smp_regs 1 "" "" rtl/krl_pkg.sv rtl/krl_smp_pkg.sv &
 pids+=($!)
 
 for pid in "${pids[@]}"; do
