@@ -173,16 +173,17 @@ before it, with the pairs of those cycles taken as equal. The proof
 therefore holds for the two started from one register state, from the
 cycle given by its depth on. In the cycles before, the unpaired registers
 of M57 still hold that common state. The table gives each proof's depth and
-its wall time in ``formal/eqy/run.sh``, which runs the proofs side by side,
-on a machine shared with three layout runs.
+its times in ``formal/eqy/run.sh``, which runs the proofs side by side. The
+machine was shared with three layout runs, so the wall times are several
+times the CPU times.
 
 .. csv-table::
-   :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time"
-   :widths: 10, 18, 10, 40, 22
+   :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time", "User CPU time"
+   :widths: 10, 18, 8, 36, 14, 14
 
-   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "284 s"
-   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "166 s"
-   "M61", "``krl_smp_regs``", "1", "none", "100 s"
+   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "284 s", "61 s"
+   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "166 s", "30 s"
+   "M61", "``krl_smp_regs``", "1", "none", "100 s", "17 s"
 
 A leaf that is cut out is removed from both copies. Its outputs become
 inputs that the two share, and its inputs become pairs that must be proved
