@@ -23,7 +23,13 @@ warp_lists cover
 rob prove
 rob cover
 attr_fetch prove
-attr_fetch cover"
+attr_fetch cover
+smp_tags prove
+smp_tags cover
+smp_fill prove
+smp_fill cover
+smp_fifo prove
+smp_fifo cover"
 
 run_one() {
   local root=$1 out=$2 unit=$3 task=$4
