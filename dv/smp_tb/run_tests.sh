@@ -35,7 +35,8 @@ if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -Irtl -Idv/tb -Idv/smp_tb -f rtl/krl_smp.f \
     dv/tb/krl_tb_pkg.sv dv/smp_tb/krl_smp_model_pkg.sv dv/smp_tb/krl_smp_tb_pkg.sv \
-    dv/tb/krl_axi_mem.sv dv/tb/krl_axi_check.sv dv/smp_tb/krl_smp_tb.sv \
+    dv/tb/krl_axi_mem.sv dv/tb/krl_axi_check.sv dv/smp_tb/krl_smp_tags_sva.sv \
+    dv/smp_tb/krl_smp_fill_sva.sv dv/smp_tb/krl_smp_data_sva.sv dv/smp_tb/krl_smp_tb.sv \
     >"$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "FAIL build"

@@ -16,6 +16,7 @@ files=(
   "rtl/krl_ram_1r1w_mask.sv"
   "rtl/krl_ram_1r1w.sv"
   "rtl/krl_smp_data.sv"
+  "dv/smp_tb/krl_smp_data_sva.sv"
   "dv/unit/smp_data/tb_krl_smp_data.sv"
 )
 

@@ -15,6 +15,7 @@ files=(
   "rtl/krl_lowest_set.sv"
   "rtl/krl_rr_pick.sv"
   "rtl/krl_smp_fill.sv"
+  "dv/smp_tb/krl_smp_fill_sva.sv"
   "dv/unit/smp_fill/tb_krl_smp_fill.sv"
 )
 

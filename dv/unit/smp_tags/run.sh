@@ -14,6 +14,7 @@ files=(
   "rtl/krl_lowest_set.sv"
   "rtl/krl_rr_pick.sv"
   "rtl/krl_smp_tags.sv"
+  "dv/smp_tb/krl_smp_tags_sva.sv"
   "dv/unit/smp_tags/tb_krl_smp_tags.sv"
 )
 
