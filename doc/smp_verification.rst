@@ -137,6 +137,99 @@ Unit testbenches
    * - ``smp_ref_model``
      - The reference model's self-test.
 
+Formal proofs
+=============
+
+``make formal`` proves the tags, the fill unit and the quad FIFO of the data
+unit with SymbiYosys, at the small configuration ``KrlSmpCfgFormal`` of
+``formal/krl_smp_formal_pkg.sv``: 16 lines in four tag banks of two sets of
+two ways, 4 read IDs, 8 reads outstanding, a quad FIFO of 4 and 2 response
+slots. Each harness drives the unit alone, keeps shadow state of what it has
+seen at the unit's ports and constrains the inputs to the rules of the
+neighbouring units. Every proof is complete (k-induction at depth 2, Bitwuzla)
+and each has a cover run that shows its constraints are not vacuous.
+
+.. list-table:: Sampler proofs (``make formal``)
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Properties
+     - Kind
+   * - Tags
+     - No line that a queued quad references is allocated again. At most one
+       fresh copy of a key (line address and texel size) exists in each tag
+       bank. Each line's reference count equals the references of the quads
+       in the quad FIFO, one per line of each quad, taken when the quad
+       enters and dropped a clock after its release. Quads enter the FIFO in
+       order with their own fields, every allocation comes with its quad and
+       sits in its own bank and in the set of its address, and every line
+       that is not allocated is a hit on a fresh line of the quad's key.
+     - Full proof (k-induction, depth 2)
+   * - Fill unit
+     - Every read carries a waiting line once, on the ID of its slot, with a
+       two-beat INCR burst, and at most ``max_reads`` are outstanding. Every
+       beat is written to the line and half of the read that it answers, in
+       AR order per ID with beats of different IDs interleaved, and the last
+       beat reports that line done with the error of either beat.
+     - Full proof (k-induction, depth 2)
+   * - Quad FIFO
+     - Quads reach the filter in push order, each exactly once, with their
+       own fields, and a quad's status changes only from OK to a fetch error.
+       Each quad releases the lines of its own entry a clock before it
+       reaches the filter, and no release comes without a quad. The FIFO is
+       full only when it holds ``quad_depth`` quads, and every quad pushed
+       is held in exactly one place until it leaves.
+     - Full proof (k-induction, depth 2)
+
+The harnesses stand in for the neighbours as follows. The tags harness has a
+quad FIFO of its own that releases its head's lines a clock after a pop, pops
+only when none of the head's lines has a fill pending, and reports a fill
+done (with or without an error) only for a pending line. Its quads are free,
+with any line address, texel size and line mask. The fill harness requests
+only lines that are not in flight, and its line address names the line slot,
+so that AR shows which line it reads. Its AXI slave answers only reads that
+are outstanding, keeps the two beats of one ID in AR order and may
+interleave IDs and stall at will. The quad FIFO harness allocates a line only
+together with a quad that takes it and that holds no other reference, ends
+only fills that are pending, and returns a credit only for a last quad that
+has reached the filter.
+
+The induction needs state that the ports do not show, so the harnesses read
+these registers by hierarchical name: the line state, the three quad stages,
+the set registers, the release register and the acting stage's compare
+result of ``krl_smp_tags``; the bank queues, the AR register, the per-ID
+FIFOs, the beat register and the read count of ``krl_smp_fill``; and the
+quad RAM rows, pointers and count, the staged entry, the head, the read
+stage and the held count of ``krl_smp_data``. The properties themselves are
+stated at the ports, except the reference counts of the tags.
+
+The cover runs reach a set with every way referenced while a quad waits, a
+hit on a line whose fill is pending, a stale and a fresh copy of one key in
+one bank, an invalidate while queued quads reference pending lines, and a
+full quad FIFO in the tags harness; beats of two IDs interleaved, the read
+limit reached, an ID with all its line slots in flight, a full bank queue
+and an error on the first beat of a line in the fill harness; and a full
+FIFO while quads leave, a full FIFO behind a pending line, a full FIFO
+waiting for credits and a fetch error in the quad FIFO harness.
+
+Yosys reads only single-expression assertions, so each property is written
+a second time as concurrent assertions in checker modules, which every
+simulation runs at full size. ``krl_smp_tags_sva``, ``krl_smp_fill_sva`` and
+``krl_smp_data_sva`` in ``dv/smp_tb`` are bound into every instance of their
+unit by one ``bind`` line at the end of each file, and are compiled into the
+top-level testbench and into the unit testbench of their unit. In simulation
+the neighbours' rules are assertions too. Two checks differ from the proofs.
+The tags checker tests the one-fresh-copy rule at each allocation, because a
+second fresh copy can only come from one, and the fill checker knows a read
+by its ID and address, because overlapping slots can put one address in two
+tag banks.
+
+The proofs do not show progress. That quads leave and fills end is checked
+by the drain at the end of every unit and top-level test. The fill unit's
+texel permutation and the fetch error status are checked by the unit and
+top-level tests only.
+
 Mutants
 =======
 
