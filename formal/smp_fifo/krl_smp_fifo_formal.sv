@@ -27,7 +27,6 @@ module krl_smp_fifo_formal
   localparam int unsigned SlotW = $clog2(InFlight);
   localparam int unsigned CountW = $clog2(InFlight + 1);
   localparam int unsigned OwedW = $clog2(RspDepth + 1);
-  localparam int unsigned RefW = $clog2(InFlight + 1);
 
   // Fill side: every allocation comes with the quad that takes it, and a line is done once
   krl_smp_fill_req_t [NumBanks-1:0] fill_req;
@@ -84,7 +83,6 @@ module krl_smp_fifo_formal
   // Shadow of the quads in flight, oldest first, and of the lines
   krl_smp_quad_entry_t quad_q[InFlight];
   logic [CountW-1:0] count_q;
-  logic [RefW-1:0] refs_q[NumLines];
   logic [NumLines-1:0] pending_q;
   logic [NumLines-1:0] owned_q;
   logic [OwedW-1:0] owed_q;
@@ -107,9 +105,6 @@ module krl_smp_fifo_formal
       for (int unsigned j = 0; j < InFlight; j++) begin
         quad_q[j] <= '0;
       end
-      for (int unsigned l = 0; l < NumLines; l++) begin
-        refs_q[l] <= '0;
-      end
     end else begin
       release_valid_q <= release_valid;
       release_line_q  <= release_line;
@@ -123,19 +118,6 @@ module krl_smp_fifo_formal
       end
       count_q <= count_q + CountW'(entry_push_i) - CountW'(out_valid);
       owed_q  <= owed_q + OwedW'(out_valid && out.tag.last) - OwedW'(credit_i);
-      for (int unsigned l = 0; l < NumLines; l++) begin
-        logic [RefW-1:0] refs;
-        refs = refs_q[l];
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          if (entry_push_i && entry_i.line_valid[b] && RowW'(entry_i.line[b]) == RowW'(l)) begin
-            refs = refs + 1'b1;
-          end
-          if (release_valid[b] && RowW'(release_line[b]) == RowW'(l)) begin
-            refs = refs - 1'b1;
-          end
-        end
-        refs_q[l] <= refs;
-      end
       for (int unsigned b = 0; b < NumBanks; b++) begin
         if (fill_push_i[b]) begin
           pending_q[RowW'(entry_i.line[b])] <= 1'b1;
@@ -144,6 +126,20 @@ module krl_smp_fifo_formal
       end
       if (done_i) begin
         pending_q[done_row_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Lines that quads hold until their release
+  logic [NumLines-1:0] held_lines;
+
+  always_comb begin
+    held_lines = '0;
+    for (int unsigned j = 0; j < InFlight; j++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (j >= 32'(out_valid) && j < 32'(count_q) && quad_q[j].line_valid[b]) begin
+          held_lines[RowW'(quad_q[j].line[b])] = 1'b1;
+        end
       end
     end
   end
@@ -167,7 +163,7 @@ module krl_smp_fifo_formal
        (owned_q[row] || fill_push_i[b])));
     fill_with_entry_m :
     assume property (@(posedge clk_i) !fill_push_i[b] ||
-      (entry_push_i && entry_i.line_valid[b] && refs_q[row] == '0 && !pending_q[row]));
+      (entry_push_i && entry_i.line_valid[b] && !held_lines[row] && !pending_q[row]));
   end
 
   // Quads leave in push order, each exactly once, with their fields, and drop the references
@@ -202,6 +198,50 @@ module krl_smp_fifo_formal
   assert property (@(posedge clk_i) !rst_ni || !entry_full || 32'(count_q) >= QuadDepth);
   in_flight_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(count_q) <= InFlight);
+
+  // Progress: once every line of the oldest quad has been present for a clock and it has a
+  // response slot if it needs one, it reaches the filter within ProgressMax cycles
+  localparam int unsigned ProgressMax = 2;
+  localparam int unsigned WaitW = 3;
+
+  logic done_seen_q;
+  logic [RowW-1:0] done_seen_row_q;
+  logic [NumLines-1:0] present_q;
+  logic oldest_ready;
+  logic [WaitW-1:0] wait_q;
+
+  always_comb begin
+    oldest_ready = count_q != '0 && (!oldest.tag.last || 32'(owed_q) < RspDepth);
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (oldest.line_valid[b] && !present_q[RowW'(oldest.line[b])]) begin
+        oldest_ready = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q     <= 1'b0;
+      done_seen_row_q <= '0;
+      present_q       <= '0;
+      wait_q          <= '0;
+    end else begin
+      done_seen_q     <= done_i;
+      done_seen_row_q <= done_row_i;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (fill_push_i[b]) begin
+          present_q[RowW'(entry_i.line[b])] <= 1'b0;
+        end
+      end
+      if (done_seen_q) begin
+        present_q[done_seen_row_q] <= 1'b1;
+      end
+      wait_q <= oldest_ready && !out_valid ? wait_q + 1'b1 : '0;
+    end
+  end
+
+  progress_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= ProgressMax);
 
   // Invariants for the induction
   // They place every quad of the shadow, in order, in the output register, the read stage, the
@@ -273,6 +313,41 @@ module krl_smp_fifo_formal
       ram_row[j] == quad_q[at_ram+CountW'(j)]);
   end
 
+  // Present bits, credits, and the cycles the oldest quad can still wait from where it is
+  int unsigned remaining;
+
+  always_comb begin
+    if (out_valid) begin
+      remaining = 0;
+    end else if (u_dut.read_valid_q) begin
+      remaining = 1;
+    end else begin
+      remaining = 2;
+    end
+  end
+
+  // With the output register and the read stage empty, the oldest quad is at the head. The head
+  // is empty behind a full staged register only while the quad that left it is in the read
+  // stage, and the RAM holds quads with the staged register empty only behind a full head.
+  refill_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    ((!u_dut.staged_valid_q || u_dut.head_valid_q || u_dut.read_valid_q) &&
+     (u_dut.ram_count_q == '0 || u_dut.staged_valid_q || u_dut.head_valid_q)));
+  oldest_head_a :
+  assert property (@(posedge clk_i) !rst_ni || count_q == '0 || out_valid || u_dut.read_valid_q ||
+    u_dut.head_valid_q);
+  present_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (u_dut.present_q == present_q && u_dut.done_q == done_seen_q &&
+     (!done_seen_q || RowW'(u_dut.done_line_q) == done_seen_row_q)));
+  credits_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    32'(u_dut.credits_q) + 32'(owed_q) + 32'(u_dut.read_valid_q && u_dut.read_q.tag.last) +
+      32'(out_valid && out.tag.last) == RspDepth);
+  progress_wait_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+    (oldest_ready ? 32'(wait_q) + remaining <= ProgressMax : 32'(wait_q) <= ProgressMax));
+
   // Reachability
   full_out_c :
   cover property (@(posedge clk_i)
@@ -282,6 +357,8 @@ module krl_smp_fifo_formal
     rst_ni && entry_full && pending_q != '0 && release_valid_q != '0);
   error_c :
   cover property (@(posedge clk_i) rst_ni && out_valid && out.tag.status == KrlSmpStFetch);
+  progress_c :
+  cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == ProgressMax);
   credit_wait_c :
   cover property (@(posedge clk_i) rst_ni && owed_q == OwedW'(RspDepth) && entry_full);
 
