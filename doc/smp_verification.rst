@@ -179,7 +179,10 @@ and each has a cover run that shows its constraints are not vacuous.
        Each quad releases the lines of its own entry a clock before it
        reaches the filter, and no release comes without a quad. The FIFO is
        full only when it holds ``quad_depth`` quads, and every quad pushed
-       is held in exactly one place until it leaves.
+       is held in exactly one place until it leaves. The oldest quad reaches
+       the filter within 2 cycles once every line it reads has been present
+       for a clock and, if it ends its sample, a response slot is free. The
+       cover run reaches this bound, so it is exact.
      - Full proof (k-induction, depth 2)
 
 The harnesses stand in for the neighbours as follows. The tags harness has a
@@ -191,9 +194,9 @@ only lines that are not in flight, and its line address names the line slot,
 so that AR shows which line it reads. Its AXI slave answers only reads that
 are outstanding, keeps the two beats of one ID in AR order and may
 interleave IDs and stall at will. The quad FIFO harness allocates a line only
-together with a quad that takes it and that holds no other reference, ends
-only fills that are pending, and returns a credit only for a last quad that
-has reached the filter.
+together with a quad that takes it, and only a line that no queued quad holds
+and whose fill has ended. It ends only fills that are pending and returns a
+credit only for a last quad that has reached the filter.
 
 The induction needs state that the ports do not show, so the harnesses read
 these registers by hierarchical name: the line state, the three quad stages,
@@ -201,7 +204,8 @@ the set registers, the release register and the acting stage's compare
 result of ``krl_smp_tags``; the bank queues, the AR register, the per-ID
 FIFOs, the beat register and the read count of ``krl_smp_fill``; and the
 quad RAM rows, pointers and count, the staged entry, the head, the read
-stage and the held count of ``krl_smp_data``. The properties themselves are
+stage, the held count, the present bits, the registered line done and the
+credit count of ``krl_smp_data``. The properties themselves are
 stated at the ports, except the reference counts of the tags.
 
 The cover runs reach a set with every way referenced while a quad waits, a
@@ -211,24 +215,30 @@ full quad FIFO in the tags harness; beats of two IDs interleaved, the read
 limit reached, an ID with all its line slots in flight, a full bank queue
 and an error on the first beat of a line in the fill harness; and a full
 FIFO while quads leave, a full FIFO behind a pending line, a full FIFO
-waiting for credits and a fetch error in the quad FIFO harness.
+waiting for credits, a fetch error and an oldest quad that waits the whole
+progress bound in the quad FIFO harness.
 
 Yosys reads only single-expression assertions, so each property is written
 a second time as concurrent assertions in checker modules, which every
 simulation runs at full size. ``krl_smp_tags_sva``, ``krl_smp_fill_sva`` and
 ``krl_smp_data_sva`` in ``dv/smp_tb`` are bound into every instance of their
 unit by one ``bind`` line at the end of each file, and are compiled into the
-top-level testbench and into the unit testbench of their unit. In simulation
-the neighbours' rules are assertions too. Two checks differ from the proofs.
+top-level testbench and into the unit testbench of their unit. The tags
+checker reads the reference counts by name, and the others read only ports.
+In simulation the neighbours' rules that the properties rest on are checked
+too: releases drop references that are held, beats answer outstanding reads
+and credits follow last quads. Three checks differ from the proofs.
 The tags checker tests the one-fresh-copy rule at each allocation, because a
 second fresh copy can only come from one, and the fill checker knows a read
 by its ID and address, because overlapping slots can put one address in two
-tag banks.
+tag banks. The data unit checker also accepts a credit in the cycle in which
+the last quad of its sample reaches the filter, as the unit testbench returns
+it.
 
-The proofs do not show progress. That quads leave and fills end is checked
-by the drain at the end of every unit and top-level test. The fill unit's
-texel permutation and the fetch error status are checked by the unit and
-top-level tests only.
+The tags and fill proofs do not show progress. That quads enter the FIFO and
+that fills end is checked by the drain at the end of every unit and
+top-level test. The fill unit's texel permutation and the fetch error status
+are checked by the unit and top-level tests only.
 
 Mutants
 =======
