@@ -33,7 +33,7 @@ if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS
     --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "-f $root/dv/smp_tb/tb_opt.mk" \
     --top-module krl_smp_tb -Mdir "$build/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    -Irtl -Idv/tb -Idv/smp_tb -f rtl/krl_smp.f \
+    -Irtl -Idv/tb -Idv/smp_tb -f rtl/krl_smp.f -f dv/cover/krl_smp_cover.f \
     dv/tb/krl_tb_pkg.sv dv/smp_tb/krl_smp_model_pkg.sv dv/smp_tb/krl_smp_tb_pkg.sv \
     dv/tb/krl_axi_mem.sv dv/tb/krl_axi_check.sv dv/smp_tb/krl_smp_tb.sv \
     >"$build/build.log" 2>&1; then
