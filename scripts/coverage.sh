@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Line, branch and cover-point coverage of the shipped RTL, merged over the unit tests and the
-# top-level tests of the default and minimal builds
+# Line, branch and cover-point coverage of the shipped RTL of Krump-LOD and the texture sampler,
+# merged over the unit tests, the top-level tests of Krump-LOD's default and minimal builds and
+# the sampler's top-level tests
 set -uo pipefail
 out=${1:-build/coverage}
 data=${2:-build/test}
@@ -20,6 +21,7 @@ expected() {
   for build in default min; do
     grep -vE '^\s*(#|$)' dv/tests.list | awk -v dir="$data/tb_$build/coverage" '{ print dir "/" $1 ".dat" }'
   done
+  grep -vE '^\s*(#|$)' dv/smp_tb/tests.list | awk -v dir="$data/tb_smp/coverage" '{ print dir "/" $1 ".dat" }'
 }
 
 stale() {
@@ -76,6 +78,7 @@ if ! check_data >"$out/data_check.txt"; then
   UNIT_JOBS=$(($(nproc) / 4 > 1 ? $(nproc) / 4 : 1)) dv/run_units.sh "$data/unit" >"$out/units.txt" 2>&1 &
   dv/run_tests.sh "$data/tb_default" >"$out/tests_default.txt" 2>&1 &
   KRL_CFG=KrlCfgMin dv/run_tests.sh "$data/tb_min" >"$out/tests_min.txt" 2>&1 &
+  dv/smp_tb/run_tests.sh "$data/tb_smp" >"$out/tests_smp.txt" 2>&1 &
   wait
   if ! check_data >"$out/data_check.txt"; then
     cat "$out/data_check.txt"
@@ -85,17 +88,23 @@ if ! check_data >"$out/data_check.txt"; then
 fi
 
 # Merge every test's data
-mapfile -t files < <(find "$data/unit" "$data/tb_default/coverage" "$data/tb_min/coverage" -name '*.dat' ! -name '*__verFiles.dat')
+top_dirs=("$data/tb_default/coverage" "$data/tb_min/coverage" "$data/tb_smp/coverage")
+mapfile -t files < <(find "$data/unit" "${top_dirs[@]}" -name '*.dat' ! -name '*__verFiles.dat')
 if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log" 2>&1; then
   cat "$out/merge.log"
   echo "coverage: FAILED (verilator_coverage could not merge the data)"
   exit 1
 fi
 
-# Count per RTL file, after the exclusions
+# Count per RTL file, after the exclusions: every file of Krump-LOD's list, then the sampler's own
+# files, whose list also names the leaf modules that it shares with Krump-LOD
+shipped=$({
+  grep -E '^rtl/.*\.sv$' rtl/krl.f
+  grep -E '^rtl/krl_smp_[^/]*\.sv$' rtl/krl_smp.f
+} | awk '!seen[$0]++' | tr '\n' ' ')
 parse_points "$out/merged.dat" "$out/merged_points.tsv" | tee "$out/report.txt"
 parsed=${PIPESTATUS[0]}
-awk -F '\t' -v goal="$goal" -v out="$out" -v shipped="$(grep -E '^rtl/.*\.sv$' rtl/krl.f | tr '\n' ' ')" '
+awk -F '\t' -v goal="$goal" -v out="$out" -v shipped="$shipped" '
   function glob(pattern) {
     gsub(/\./, "\\.", pattern)
     gsub(/\*/, "[^/]*", pattern)
@@ -213,7 +222,7 @@ status=${PIPESTATUS[0]}
 [ "$parsed" -eq 0 ] || status=1
 
 # Cover points that only the unit testbenches reach
-mapfile -t top_files < <(find "$data/tb_default/coverage" "$data/tb_min/coverage" -name '*.dat' ! -name '*__verFiles.dat')
+mapfile -t top_files < <(find "${top_dirs[@]}" -name '*.dat' ! -name '*__verFiles.dat')
 if ! verilator_coverage --write "$out/merged_top.dat" "${top_files[@]}" >"$out/merge_top.log" 2>&1; then
   cat "$out/merge_top.log"
   echo "coverage: FAILED (verilator_coverage could not merge the top-level data)"
