@@ -25,38 +25,31 @@ units_pid=$!
   echo "sys - system"
   grep -vE '^\s*(#|$)' syn/builds.list | grep -vE '^(default|min) ' | sed 's/$/ latency/'
 } | xargs -P "$lanes" -L 1 bash -c '
-  name=$1 config=$2 tests=$3
+  name=$1 config=$2 tests=$3 log=$0/tests_$1.txt
   [ "$config" = - ] && config=
-  if [ "$tests" = sampler ]; then
-    log=$0/tests_$name.txt
-    if [ ! -x dv/smp_tb/run_tests.sh ]; then
-      echo "FAIL dv/smp_tb/run_tests.sh is missing or not executable" >"$log"
-      exit 0
-    fi
-    dv/smp_tb/run_tests.sh "$0/tb_$name" >"$log" 2>&1
-    status=$?
-    count=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
-    if [ "$status" -ne 0 ] && [[ "$count" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then
-      echo "0 passed, 1 failed (exit status $status with no failed test counted)" >>"$log"
-    fi
+  case "$tests" in
+    sampler) script=dv/smp_tb/run_tests.sh ;;
+    system) script=dv/smp_tb/run_sys.sh ;;
+    *) script=dv/run_tests.sh ;;
+  esac
+  if [ ! -x "$script" ]; then
+    printf "FAIL %s is missing or not executable\n0 passed, 1 failed\n" "$script" >"$log"
     exit 0
   fi
-  if [ "$tests" = system ]; then
-    log=$0/tests_$name.txt
-    if COVERAGE_FLAGS= dv/smp_tb/run_sys.sh "$0/tb_$name" >"$log" 2>&1; then
-      echo "1 passed, 0 failed" >>"$log"
-    else
-      echo "0 passed, 1 failed" >>"$log"
-    fi
-    exit 0
-  fi
-  if [ "$tests" = all ]; then
-    tests=
-    BUILD_JOBS=$WIDE_JOBS TEST_JOBS=$WIDE_JOBS
-  else
-    COVERAGE_FLAGS=
-  fi
-  KRL_CFG=$config dv/run_tests.sh "$0/tb_$name" $tests >"$0/tests_$name.txt" 2>&1' "$out"
+  case "$tests" in
+    sampler) "$script" "$0/tb_$name" >"$log" 2>&1 ;;
+    system) COVERAGE_FLAGS= "$script" "$0/tb_$name" >"$log" 2>&1 ;;
+    all) BUILD_JOBS=$WIDE_JOBS TEST_JOBS=$WIDE_JOBS KRL_CFG=$config "$script" "$0/tb_$name" \
+      >"$log" 2>&1 ;;
+    *) COVERAGE_FLAGS= KRL_CFG=$config "$script" "$0/tb_$name" $tests >"$log" 2>&1 ;;
+  esac
+  status=$?
+  # A lane that fails without counting a failed test, such as a crash after the count, still
+  # fails
+  count=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
+  if [ "$status" -ne 0 ] && [[ -z "$count" || "$count" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then
+    echo "0 passed, 1 failed (exit status $status with no failed test counted)" >>"$log"
+  fi' "$out"
 wait "$units_pid"
 
 passed=0

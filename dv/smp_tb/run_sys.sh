@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds the system testbench of Krump-LOD and the texture sampler and runs it on a fixed seed.
+# Builds the system testbench of Krump-LOD and the texture sampler and runs it on a fixed seed,
+# with a closing count as the other suites print it.
 # Usage: dv/smp_tb/run_sys.sh BUILD_DIR
 set -u
 
@@ -26,6 +27,7 @@ if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS
   dv/tb/krl_axi_check.sv dv/smp_tb/krl_sys_tb.sv >"$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "FAIL sys (build)"
+  echo "0 passed, 1 failed"
   exit 1
 fi
 
@@ -35,10 +37,12 @@ timeout "$timeout_seconds" "$build/obj_dir/Vkrl_sys_tb" +seed="$seed" \
 status=$?
 grep -E '^(ERROR|FAIL|PASS|figures)|%Error|%Warning' "$build/sys.log" | head -40
 if [ $status -eq 0 ] && grep -q '^PASS sys$' "$build/sys.log" && ! grep -q '^FAIL' "$build/sys.log"; then
+  echo "1 passed, 0 failed"
   exit 0
 fi
 if ! grep -q '^FAIL sys' "$build/sys.log"; then
   [ $status -eq 124 ] && echo "FAIL sys (timed out after ${timeout_seconds}s)" ||
     echo "FAIL sys (no verdict, exit status $status)"
 fi
+echo "0 passed, 1 failed"
 exit 1
