@@ -27,7 +27,8 @@ module krl_smp_addr_cover
   assign low_v  = valid && !far_v && texel_v == -1;
   assign high_v = valid && !far_v && texel_v == (32'sd1 <<< size_v) - 1;
 
-  // Probe offsets of 2^31 sub-texel steps or more, which only the clamp modes see as such
+  // Probes off the centre with a step of 2^15 texels or more, which the axis keeps as a
+  // direction only
   far_u_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) valid && far_u);
   far_v_c :

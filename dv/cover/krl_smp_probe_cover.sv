@@ -1,4 +1,4 @@
-// Sampler probe generator cover points: probe counts and level clamps
+// Sampler probe generator cover points: probe counts, footprints, coordinates and level clamps
 module krl_smp_probe_cover
   import krl_smp_pkg::*;
 (
@@ -23,7 +23,7 @@ module krl_smp_probe_cover
   logic counted;
   logic placed;
 
-  // A sample that reads memory, once as it leaves each stage
+  // A sample with status OK, once as it leaves each stage
   assign counted = a_load && main_valid_q && status == KrlSmpStOk;
   assign placed  = b_load && a_valid_q && a_status == KrlSmpStOk;
 
@@ -43,7 +43,7 @@ module krl_smp_probe_cover
   lod_below_minor_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) counted && lod_below_minor);
 
-  // u or v so large that its fraction below 2^-20 is all that is left, and that is zero
+  // u or v of magnitude 2^25 or more, a multiple of 4, which leaves a centre of zero
   coord_huge_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) counted && coord_huge);
 

@@ -3,15 +3,19 @@ module krl_smp_tags_cover
   import krl_smp_pkg::*;
 #(
     parameter krl_smp_cfg_t Cfg = KrlSmpCfgDefault,
-    localparam int unsigned NumWays = Cfg.num_ways
+    localparam int unsigned NumSets = smp_sets(Cfg),
+    localparam int unsigned NumWays = Cfg.num_ways,
+    localparam int unsigned SetW = smp_set_w(Cfg)
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             act_valid_q,
     input logic [NumBanks-1:0]              line_valid,
     input logic [NumBanks-1:0]              hit,
+    input logic [NumBanks-1:0][   SetW-1:0] act_set_q,
     input logic [NumBanks-1:0][NumWays-1:0] act_equal,
-    input logic [NumBanks-1:0][NumWays-1:0] fresh,
+    input logic [ NumWays-1:0]              valid_q     [NumBanks][NumSets],
+    input logic [ NumWays-1:0]              stale_q     [NumBanks][NumSets],
     input logic [NumBanks-1:0]              can_alloc,
     input logic [NumBanks-1:0]              fill_full_i,
     input logic [NumBanks-1:0]              bank_ok,
@@ -26,7 +30,8 @@ module krl_smp_tags_cover
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      stale_key[bank] = (act_equal[bank] & ~fresh[bank]) != '0;
+      stale_key[bank] = (act_equal[bank] & valid_q[bank][act_set_q[bank]] &
+          stale_q[bank][act_set_q[bank]]) != '0;
     end
   end
 
