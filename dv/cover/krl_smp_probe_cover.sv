@@ -43,7 +43,7 @@ module krl_smp_probe_cover
   lod_below_minor_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) counted && lod_below_minor);
 
-  // u or v of magnitude 2^25 or more, a multiple of 4, which leaves a centre of zero
+  // u or v of magnitude 2^25 or more, beyond the window that forms the centre
   coord_huge_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) counted && coord_huge);
 
