@@ -137,6 +137,133 @@ Unit testbenches
    * - ``smp_ref_model``
      - The reference model's self-test.
 
+Coverage
+========
+
+``make coverage`` checks the sampler's RTL with the rule that it applies to
+Krump-LOD. It reads the instrumented data that ``make test`` leaves from the
+sampler's unit testbenches and its top-level tests, merges it with
+Krump-LOD's, and gives each file of ``rtl/krl_smp.f`` that is the sampler's
+own (``rtl/krl_smp_*.sv``) one verdict: at least 90% of its lines and 90% of
+its branches. The leaf modules that the sampler shares with Krump-LOD
+(``krl_fifo``, the RAM wrappers, ``krl_rr_pick``, ``krl_lowest_set``) are
+counted once, among Krump-LOD's files, over the data of both blocks. The
+system test is not instrumented and adds nothing.
+
+The two generated tables, ``krl_smp_exp_table`` and ``krl_smp_srgb_table``,
+are counted like any other file, as Krump-LOD's generated ``krl_sfu_table``
+is. Each of their 256 case arms is a line and a branch, so the tests have to
+reach every entry of both tables, and they do.
+
+Cover points
+------------
+
+The 56 cover points are SVA ``cover property`` statements in four bind
+modules under ``dv/cover/``, bound into the probe generator, the address unit,
+the tags and the top by ``krl_smp_cover_binds.sv``. The sampler's top-level
+build reads them through ``dv/cover/krl_smp_cover.f``, whose
+``krl_smp_cover.vlt`` turns coverage off in the testbench files, and the unit
+testbenches do not bind them. Every point must be hit at least once.
+
+Each point is qualified by the valid of the stage that it watches, so only
+real operations count: a sample that leaves a probe-generator stage with
+status OK, a quad in the address unit's wrap stage as the pipeline moves, the
+quad in the tags' acting stage, a quad pushed into the quad FIFO or read at
+its head, texels sent to the filter, an accepted R beat or response. A quad
+meets the low edge of an axis when x0 = −1 before the wrap and the high edge
+when x0 = W_l − 1, so that its two texels on that axis straddle the edge.
+A probe off the centre with a step of 2^15 texels or more is far beyond any
+level, and the axis keeps only its direction. Such probes are counted apart
+(``far_u_c`` and ``far_v_c``) and never as an edge.
+
+.. csv-table:: Cover points and their hits over the sampler's top-level tests (``make coverage``)
+   :header: "Module", "Point", "What it counts", "Hits"
+   :widths: 18, 26, 44, 12
+
+   "``krl_smp_probe_cover``", "``probes_1_c`` to ``probes_16_c``", "Samples of 1, 2, 4, 8 and 16 probes", "24,027, 6,105, 11,174, 3,063, 1,337"
+   "", "``probes_capped_c``", "A probe count cut to the slot's maximum anisotropy", "6,135"
+   "", "``lod_below_minor_c``", "lod below lod_minor", "2,360"
+   "", "``coord_huge_c``", "u or v of magnitude 2^25 or more, beyond the window that forms the centre", "3,742"
+   "", "``level_clamp_low_c``", "Probe level clamped to level 0", "17,522"
+   "", "``level_clamp_high_c``", "Probe level clamped to the last level", "6,463"
+   "", "``level_clamp_one_level_c``", "16 probes clamped on a one-level texture", "192"
+   "``krl_smp_addr_cover``", "``u_repeat_low_c`` to ``u_border_high_c``", "Each wrap mode at the low and the high edge of u (repeat, mirror, edge, border)", "4,572, 2,922, 2,115, 1,723, 1,883, 1,505, 2,261, 1,921"
+   "", "``v_repeat_low_c`` to ``v_border_high_c``", "The same for v", "3,555, 4,202, 2,434, 1,850, 1,616, 1,212, 4,185, 3,247"
+   "", "``far_u_c``, ``far_v_c``", "Far probes on u and on v", "1,920, 1,174"
+   "``krl_smp_tags_cover``", "``set_all_referenced_c``", "A miss whose set has every way referenced (cycles held)", "185,212"
+   "", "``stale_key_miss_c``", "A miss on a key that a stale line still holds", "2,926"
+   "", "``fill_queue_full_c``", "A miss held by its full fill queue", "364"
+   "", "``quad_fifo_full_c``", "A quad held only by a full quad FIFO", "5,391"
+   "", "``four_misses_c``", "A quad that misses in all four tag banks", "473"
+   "``krl_smp_top_cover``", "``pending_hit_c``", "A hit on a line whose fill is outstanding", "39,167"
+   "", "``invalidate_queued_c``", "Invalidate with quads in the quad FIFO", "8"
+   "", "``invalidate_head_pending_c``", "Invalidate while the head quad waits for a pending line", "6"
+   "", "``read_slverr_c``, ``read_decerr_c``", "R beats with SLVERR and with DECERR", "200, 74"
+   "", "``line_failed_c``", "A line fill that ends with an error", "262"
+   "", "``failed_line_read_c``", "A quad that reads a failed line", "1,070"
+   "", "``failed_line_read_again_c``", "A second quad that reads the same failed line", "808"
+   "", "``format_r8_c`` to ``format_srgba8_c``", "Quads with texels read, per format (R8, RG8, RGBA8, sRGB)", "6,875, 10,590, 91,307, 24,587"
+   "", "``border_only_c``", "A quad of a sample in range whose texels are all border", "30,753"
+   "", "``status_ok_c`` to ``status_fetch_c``", "Responses with status OK, coordinate, slot and fetch error", "44,635, 313, 330, 557"
+   "", "``request_held_c``", "A request held off by the sampler", "296,781"
+   "", "``response_stalled_queue_full_c``", "A stalled response with the output queue full", "19,059"
+   "", "``head_waits_for_credit_c``", "A ready last quad held for a response credit", "19,652"
+   "", "``ar_stalled_c``", "AR held by the memory", "1,117"
+   "", "``reads_at_max_c``", "A line read held at ``max_reads`` outstanding", "1,122"
+
+Exclusions
+----------
+
+Two rows of ``dv/coverage_exclusions.tsv`` are the sampler's. The package
+``krl_smp_pkg`` holds types, constants and functions, and Verilator places no
+line or branch points in package functions, so the file has no data. The
+function ``beat_byte`` of ``krl_smp_fill`` builds the texel map of the bank
+writes at elaboration and never runs in simulation, so its lines are not
+counted.
+
+Results
+-------
+
+With ``make coverage`` over the sampler's unit testbenches and top-level
+tests, after the exclusions, 99.6% of 953 lines and 99.3% of 955 branches were covered, every
+file passes, and all 56 cover points were hit, each of them by the top-level
+tests alone.
+
+.. table:: Sampler files (``make coverage``)
+
+   =============================  =====  ======  ========  ========
+   File                           Lines  Line %  Branches  Branch %
+   =============================  =====  ======  ========  ========
+   ``rtl/krl_smp_exp_table.sv``   257    100.0   256       100.0
+   ``rtl/krl_smp_srgb_table.sv``  257    100.0   256       100.0
+   ``rtl/krl_smp_regs.sv``        64     100.0   63        98.4
+   ``rtl/krl_smp_probe.sv``       63     93.7    73        93.2
+   ``rtl/krl_smp_axis.sv``        21     100.0   30        100.0
+   ``rtl/krl_smp_level.sv``       15     100.0   20        100.0
+   ``rtl/krl_smp_addr.sv``        35     100.0   39        100.0
+   ``rtl/krl_smp_tags.sv``        69     100.0   51        98.0
+   ``rtl/krl_smp_fill.sv``        30     100.0   31        100.0
+   ``rtl/krl_smp_data.sv``        62     100.0   67        100.0
+   ``rtl/krl_smp_decode.sv``      7      100.0   6         100.0
+   ``rtl/krl_smp_round.sv``       32     100.0   22        100.0
+   ``rtl/krl_smp_filter.sv``      39     100.0   39        100.0
+   ``rtl/krl_smp_top.sv``         2      100.0   2         100.0
+   =============================  =====  ======  ========  ========
+
+Four lines and seven branch arms stay open, in three places. Five arms of
+``center_reduce`` in ``krl_smp_probe`` (repeat, mirror, the clamp-mode arm
+and its two clamps) and the single-set arm of ``set_index`` in
+``krl_smp_tags`` each end in a function's ``return``, and Verilator 5.052
+places the counter of such an arm after the return, so it never counts. A
+small example with the same shape confirms it. The arms are taken: every
+wrap mode reaches its edge cover points, and in the single-set build of the
+tags unit testbench ``set_index`` ran 20 times with neither arm counted. As
+for Krump-LOD, we leave these reachable lines in the figures instead of
+excluding them. The last open arm is the saturation of the register block's
+32-bit counters, which needs 2^32 events between two clears, so no test
+reaches it and the saturation that the interface specifies is not checked in
+simulation.
+
 Mutants
 =======
 
