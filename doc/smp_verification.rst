@@ -146,7 +146,8 @@ sampler's unit testbenches and its top-level tests, merges it with
 Krump-LOD's, and gives each file of ``rtl/krl_smp.f`` that is the sampler's
 own (``rtl/krl_smp_*.sv``) one verdict: at least 90% of its lines and 90% of
 its branches. The leaf modules that the sampler shares with Krump-LOD
-(``krl_fifo``, the RAM wrappers, ``krl_rr_pick``, ``krl_lowest_set``) are
+(``krl_fifo``, the RAM wrappers, ``krl_rr_pick``, ``krl_lowest_set``,
+``krl_fp_lzc``) are
 counted once, among Krump-LOD's files, over the data of both blocks. The
 system test is not instrumented and adds nothing.
 
@@ -191,7 +192,7 @@ level, and the axis keeps only its direction. Such probes are counted apart
    "", "``v_repeat_low_c`` to ``v_border_high_c``", "The same for v", "3,555, 4,202, 2,434, 1,850, 1,616, 1,212, 4,185, 3,247"
    "", "``far_u_c``, ``far_v_c``", "Far probes on u and on v", "1,920, 1,174"
    "``krl_smp_tags_cover``", "``set_all_referenced_c``", "A miss whose set has every way referenced (cycles held)", "185,212"
-   "", "``stale_key_miss_c``", "A miss on a key that a stale line still holds", "2,926"
+   "", "``stale_key_miss_c``", "A miss on a key that a stale line still holds", "2,778"
    "", "``fill_queue_full_c``", "A miss held by its full fill queue", "364"
    "", "``quad_fifo_full_c``", "A quad held only by a full quad FIFO", "5,391"
    "", "``four_misses_c``", "A quad that misses in all four tag banks", "473"
@@ -225,9 +226,10 @@ Results
 -------
 
 With ``make coverage`` over the sampler's unit testbenches and top-level
-tests, after the exclusions, 99.6% of 953 lines and 99.3% of 955 branches were covered, every
-file passes, and all 56 cover points were hit, each of them by the top-level
-tests alone.
+tests, after the exclusions, 99.6% of 953 lines and 99.3% of 955 branches
+were covered, every file passes, and all 56 cover points were hit, each of
+them by the top-level tests alone. Over both blocks the same run counts
+1,942 lines (99.8%), 1,913 branches (99.3%) and 191 cover points, all hit.
 
 .. table:: Sampler files (``make coverage``)
 
