@@ -147,9 +147,8 @@ Krump-LOD's, and gives each file of ``rtl/krl_smp.f`` that is the sampler's
 own (``rtl/krl_smp_*.sv``) one verdict: at least 90% of its lines and 90% of
 its branches. The leaf modules that the sampler shares with Krump-LOD
 (``krl_fifo``, the RAM wrappers, ``krl_rr_pick``, ``krl_lowest_set``,
-``krl_fp_lzc``) are
-counted once, among Krump-LOD's files, over the data of both blocks. The
-system test is not instrumented and adds nothing.
+``krl_fp_lzc``) are counted once, among Krump-LOD's files, over the data of
+both blocks. The system test is not instrumented and adds nothing.
 
 The two generated tables, ``krl_smp_exp_table`` and ``krl_smp_srgb_table``,
 are counted like any other file, as Krump-LOD's generated ``krl_sfu_table``
