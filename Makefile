@@ -63,11 +63,13 @@ synth:
 pnr:
 	syn/pnr.sh $(BUILD)/pnr
 
-# GLS_NETLIST picks another netlist of krl_top, e.g. one synthesized with SYNTH_HIERARCHICAL=1
-GLS_NETLIST ?= $(BUILD)/synth/flow/results/asap7/krl_top/base/1_2_yosys.v
+# GLS_TOP picks the top as SYNTH_TOP does, e.g. make gls SYNTH_TOP=krl_smp_top BUILD=build/smp,
+# and GLS_NETLIST another netlist of that top
+GLS_TOP ?= $(SYNTH_TOP)
+GLS_NETLIST ?= $(BUILD)/synth/flow/results/asap7/$(GLS_TOP)/base/1_2_yosys.v
 
 gls:
-	syn/gls.sh $(BUILD)/gls $(GLS_NETLIST)
+	GLS_TOP=$(GLS_TOP) syn/gls.sh $(BUILD)/gls/$(GLS_TOP) $(GLS_NETLIST)
 
 clean:
 	rm -rf $(BUILD)
