@@ -12,7 +12,7 @@ jobs=${GLS_JOBS:-2}
 hier_cells=${GLS_HIER_CELLS:-2000}
 reset_cone=${GLS_RESET_CONE:-1}
 parts=${GLS_PARTS:-reset test}
-test_name=${GLS_TEST:-smoke}
+tests=${GLS_TEST:-smoke}
 test_timeout=${GLS_TIMEOUT:-3600}
 export TMPDIR=/tmp
 rm -f "$out"/*.time
@@ -72,11 +72,11 @@ macros=("$root"/rtl/macros/*.sv)
 status=0
 
 # Netlist, one file per module
-# Every module of a hierarchical netlist is instantiated once. Modules of
-# hier_cells instances or more become blocks of their own in the Verilator
-# build. The planning run reads a view in which each block keeps only its
-# ports, wires and submodules, and each block's own run reads its whole
-# module, so that no run holds the cells of more than one block.
+# Modules of hier_cells instances or more become blocks of their own in the
+# Verilator build, each verilated once however often it is instantiated. The
+# planning run reads a view in which each block keeps only its ports, wires
+# and submodules, and each block's own run reads its whole module, so that no
+# run holds the cells of more than one block.
 rm -rf "$out/modules" "$out/view"
 mkdir -p "$out/modules" "$out/view"
 python3 - "$netlist" "$out" "$hier_cells" "$top" <<'EOF' || fail "could not split the netlist"
@@ -212,9 +212,9 @@ EOF
 top_test() {
   local test args seed missing widths file tb_file source parameter config expected_blocks
   local -a includes=() sources=() allowed=() deletions=()
-  read -r test args < <(grep -m1 "^$test_name " "$root/$tests_list") ||
-    fail "no test $test_name in $tests_list"
-  seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
+  for test in $tests; do
+    grep -q "^$test " "$root/$tests_list" || fail "no test $test in $tests_list"
+  done
   config_define=()
   config=${!config_macro:-}
   [ -n "$config" ] && config_define=("-D$config_macro=$config")
@@ -229,9 +229,11 @@ top_test() {
     deletions+=(-e "\#^$root/$source\$#d")
   done
   tb_file=$(basename "${tb_sources[-1]}")
-  for parameter in "${tb_parameters[@]}"; do allowed+=(-e "$tb_file:.*Parameter not found: '$parameter'"); done
+  for parameter in "${tb_parameters[@]}"; do
+    allowed+=(-e "$tb_file:.*Parameter not found: '$parameter'")
+  done
 
-  echo "gls: $test in Verilator, log in $out/$test.log"
+  echo "gls: $tests in Verilator, logs in $out"
   rm -rf "$out/obj_dir"
   mkdir -p "$out/obj_dir"
   if ! /usr/bin/time -v -o "$out/plan.time" verilator --cc --exe --main --timing --assert \
@@ -245,7 +247,8 @@ top_test() {
     fail "Verilator could not read the testbench on the netlist"
   fi
   missing=$(grep '^%Warning-PINNOTFOUND' "$out/plan.log" | grep -vc "${allowed[@]}")
-  widths=$(grep -E "^%Warning-WIDTH(EXPAND|TRUNC): .*${tb_file//./\\.}:.*port connection" "$out/plan.log" | head -n 3)
+  widths=$(grep -E "^%Warning-WIDTH(EXPAND|TRUNC): .*${tb_file//./\\.}:.*port connection" \
+    "$out/plan.log" | head -n 3)
   if [ "$missing" -ne 0 ] || [ -n "$widths" ]; then
     grep '^%Warning-PINNOTFOUND' "$out/plan.log" | head -n 5
     echo "$widths"
@@ -282,19 +285,28 @@ top_test() {
     grep -E '^%Error|error:' "$out/build.log" | head -n 20
     fail "the testbench could not be compiled on the netlist"
   fi
-  # shellcheck disable=SC2086
-  /usr/bin/time -v -o "$out/test.time" timeout "$test_timeout" "$out/obj_dir/V$tb_module" \
-    +test="$test" $args +verilator+seed+"${seed:-1}" +verilator+rand+reset+2 >"$out/$test.log" 2>&1
-  run_status=$?
-  if [ "$run_status" -eq 124 ]; then
-    echo "gls: FAIL $test (timed out after ${test_timeout}s)"
-    status=1
-  elif [ "$run_status" -eq 0 ] && grep -q "^PASS $test\$" "$out/$test.log" && ! grep -q '^FAIL' "$out/$test.log"; then
-    echo "gls: PASS $test"
-  else
-    echo "gls: FAIL $test ($(grep -m1 -E '^(FAIL|ERROR|%Error)' "$out/$test.log" || echo "no verdict, exit status $run_status"))"
-    status=1
-  fi
+
+  # Tests, each with the seed of its line
+  for test in $tests; do
+    read -r _ args < <(grep -m1 "^$test " "$root/$tests_list")
+    seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
+    # shellcheck disable=SC2086
+    /usr/bin/time -v -o "$out/test_$test.time" timeout "$test_timeout" "$out/obj_dir/V$tb_module" \
+      +test="$test" $args +verilator+seed+"${seed:-1}" +verilator+rand+reset+2 \
+      >"$out/test_$test.log" 2>&1
+    run_status=$?
+    if [ "$run_status" -eq 124 ]; then
+      echo "gls: FAIL $test (timed out after ${test_timeout}s)"
+      status=1
+    elif [ "$run_status" -eq 0 ] && grep -q "^PASS $test\$" "$out/test_$test.log" &&
+      ! grep -q '^FAIL' "$out/test_$test.log"; then
+      echo "gls: PASS $test"
+    else
+      echo "gls: FAIL $test ($(grep -m1 -E '^(FAIL|ERROR|%Error)' "$out/test_$test.log" ||
+        echo "no verdict, exit status $run_status"))"
+      status=1
+    fi
+  done
 }
 
 for part in $parts; do
@@ -306,14 +318,17 @@ for part in $parts; do
 done
 
 # Time and memory
-for step in reset_cone reset_build reset_run plan verilate build test; do
-  [ -f "$out/$step.time" ] || continue
-  label=$step
-  [ "$step" = test ] && label=$test_name
-  awk -v step="$label" '
+report_time() {
+  awk -v step="$1" '
     /Elapsed \(wall clock\)/ { time = $NF }
     /Maximum resident set size/ { memory = $NF }
     END { printf "gls: %-12s %10s wall, %6.2f GB largest process\n", step, time, memory / 1048576 }
-  ' "$out/$step.time"
+  ' "$2"
+}
+for step in reset_cone reset_build reset_run plan verilate build; do
+  [ -f "$out/$step.time" ] && report_time "$step" "$out/$step.time"
+done
+for test in $tests; do
+  [ -f "$out/test_$test.time" ] && report_time "$test" "$out/test_$test.time"
 done
 exit $status
