@@ -49,11 +49,14 @@ have four different texel parities unless two of them are one texel, so the
 data has four banks chosen by texel parity and a quad reads them all at once.
 A quad never conflicts with itself in either.
 
-A line slot is {tag bank, set, way}. Within a bank the set is the XOR of four
-fields of the line address (byte address / 64), each as wide as the set index
-and starting at bit 1, because bit 0 barely changes within a bank. A line is
-keyed by its address and its texel size, since the data banks split a line by
-texel parity and where that puts a byte depends on the texel size.
+A line slot is {tag bank, set, way}. In the default build every tag bank is
+a single set of 32 ways, so a line can take any way of its bank (see
+Associativity below). A build with several sets per bank picks the set by
+the XOR of four fields of the line address (byte address / 64), each as wide
+as the set index and starting at bit 1, because bit 0 barely changes within a
+bank. A line is keyed by its address and its texel size, since the data banks
+split a line by texel parity and where that puts a byte depends on the texel
+size.
 
 Each data bank row holds one line's texels of one parity class, 16 bytes in
 every format. Texel (tx, ty) of its tile goes to entry
@@ -82,6 +85,34 @@ The present and error bits of each line are kept in the data unit. An
 allocation clears them and the last beat of the line's read sets them. A line
 is reallocated only when its count is zero, so no queued quad still waits for
 its old contents.
+
+Associativity
+=============
+
+A line stays referenced from its lookup until the last quad that uses it has
+read it. While a miss is outstanding the quad FIFO fills behind it, so the
+referenced lines are those of the last 200 or so quads. On a textured scan
+they form a band of tiles around the current row, on one or two levels. The
+band is far smaller than the cache, and a miss waits only when every way it
+may use is referenced, so what matters is how the band falls onto the ways.
+
+With eight sets of four ways per bank, the XOR fold put more than four lines
+of such a band into one set. For example, in a 256 x 256 RGBA8 level a tile
+row is 64 lines, so two tiles of one bank that are two rows apart along the
+scan differ by 128 plus a few lines, and the fold maps several of them to one
+set, together with a tile of the next level. Each such miss held the tags
+until the FIFO head had read one of those lines, and the head was itself
+waiting on reads, often for over a hundred cycles. The sparse trilinear scan
+of the ``throughput`` test then ran at 0.769 quads per clock with 94.6% of
+lookups hitting (``make test``). No fold of the line address can spread a
+tile grid in both directions, because the row pitch in lines differs between
+levels and textures, and a scan at another angle finds other collisions.
+
+We therefore make each bank one set of 32 ways. A miss then waits only when
+all 32 lines of its bank are referenced, and the same scan runs at 1.000
+quads per clock (``make test``, ``throughput``). The compare stage matches a
+line against all 32 keys of its bank instead of the four keys of one set,
+which removes the set multiplexers and adds comparators.
 
 Pipeline
 ========

@@ -118,7 +118,7 @@ have the same field names. Every size comes from the configuration struct
 
    "``num_slots``", "16", "Texture slots, a power of two from 1 to 16"
    "``num_lines``", "128", "Cached lines of 64 bytes, four tag banks of ``num_lines / 4``"
-   "``num_ways``", "4", "Ways of each set in a tag bank"
+   "``num_ways``", "32", "Ways of each set in a tag bank, ``num_lines / 4`` for one set per bank"
    "``quad_depth``", "256", "Quads held between the tags and the data banks"
    "``num_read_ids``", "16", "AXI read IDs, a power of two"
    "``max_reads``", "64", "Reads outstanding at most"

@@ -18,7 +18,7 @@ package krl_smp_pkg;
   localparam krl_smp_cfg_t KrlSmpCfgFull = '{
       num_slots: 16,
       num_lines: 128,
-      num_ways: 4,
+      num_ways: 32,
       quad_depth: 256,
       num_read_ids: 16,
       max_reads: 64,

@@ -17,9 +17,10 @@ files=(
   "dv/unit/smp_tags/tb_krl_smp_tags.sv"
 )
 
-# name:lines:ways:quad FIFO depth. The default build, a small one with two sets of two ways,
-# and one with a single set per bank.
-builds="lines128:128:4:256 lines16:16:2:8 oneset:16:4:8"
+# name:lines:ways:quad FIFO depth. The default build (one set of 32 ways per bank), a full-size
+# one with eight sets of four ways, a small one with two sets of two ways, and a small one with
+# a single set per bank.
+builds="lines128:128:32:256 sets8:128:4:256 lines16:16:2:8 oneset:16:4:8"
 
 status=0
 for build in $builds; do
