@@ -112,7 +112,10 @@ We therefore make each bank one set of 32 ways. A miss then waits only when
 all 32 lines of its bank are referenced, and the same scan runs at 1.000
 quads per clock (``make test``, ``throughput``). The compare stage matches a
 line against all 32 keys of its bank instead of the four keys of one set,
-which removes the set multiplexers and adds comparators.
+which removes the set multiplexers and adds comparators. The tags come to
+41,850 cells and 6,456 um2, against 43,721 cells and 6,196 um2 with eight sets
+of four ways, and their worst setup slack at the slow corner is 1,222 ps
+(``make synth SYNTH_TOP=krl_smp_top``).
 
 Pipeline
 ========
