@@ -2,17 +2,19 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
-import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 TABLE = Path("dv/mutants.tsv")
 COPY = ["rtl", "dv", "scripts", "lint", "syn"]
 TIMEOUT = 1500
+COLUMNS = ["total", "copy", "check", "test", "verilate", "compile", "hits", "misses"]
 
 
 def load():
@@ -37,50 +39,120 @@ def apply(row, root):
     return True
 
 
-def run(row, out):
+def profile(root, times):
+    """Split the row's build time into Verilator and C++, and count its cache hits."""
+    verilate = compile_ = 0.0
+    for log in (root / "build").rglob("*.log"):
+        text = log.read_text(errors="replace")
+        for match in re.finditer(
+                r"Walltime [0-9.]+ s \(elab=([0-9.]+), cvt=([0-9.]+), bld=([0-9.]+)\)", text):
+            verilate += float(match[1]) + float(match[2])
+            compile_ += float(match[3])
+    hits = misses = 0
+    stats = root / "ccache.stats"
+    if stats.exists():
+        for line in stats.read_text().splitlines():
+            hits += line in ("direct_cache_hit", "preprocessed_cache_hit")
+            misses += line == "cache_miss"
+    times.update(verilate=verilate, compile=compile_, hits=hits, misses=misses)
+
+
+def run(row, out, times):
+    start = time.monotonic()
     root = out / row["id"]
     shutil.rmtree(root, ignore_errors=True)
     root.mkdir(parents=True)
     for name in COPY:
         shutil.copytree(name, root / name, ignore=shutil.ignore_patterns("build"))
+    times["copy"] = time.monotonic() - start
     if not apply(row, root):
-        return row, "line gone"
+        return "line gone"
 
-    # A mutant that does not build is no kill, so check that first.
+    # A mutant that does not build is no kill, so check that first. slang elaborates the whole
+    # block in about a second, where a Verilator lint of Krump-LOD takes some twenty.
     if row["file"].startswith("rtl/krl_smp_"):
-        block = ["lint/smp_waivers.vlt", "-f", "rtl/krl_smp.f", "--top-module", "krl_smp_top"]
+        block = ["-f", "rtl/krl_smp.f", "--top", "krl_smp_top"]
     else:
-        block = ["lint/waivers.vlt", "-f", "rtl/krl.f", "--top-module", "krl_top"]
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "--timing", "-Wno-fatal", *block],
-        cwd=root, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "build error"
+        block = ["-f", "rtl/krl.f", "--top", "krl_top"]
+    check = subprocess.run(["slang", *block], cwd=root, capture_output=True, text=True)
+    times["check"] = time.monotonic() - start - times["copy"]
+    if check.returncode != 0:
+        (root / "check.log").write_text(check.stdout + check.stderr)
+        return "build error"
 
     # A test may carry knobs of its run script, e.g. "unit:desc_cache CYCLES=8000"
     test, *knobs = row["test"].split()
     kind, name = test.split(":")
     env = dict(os.environ, **dict(knob.split("=", 1) for knob in knobs))
+    env["CCACHE_STATSLOG"] = str(root / "ccache.stats")
     if kind == "unit":
         command = [f"dv/unit/{name}/run.sh", f"build/unit/{name}"]
     elif kind == "smp":
         command = ["dv/smp_tb/run_tests.sh", "build/smp_tb", name]
     else:
         command = ["dv/run_tests.sh", "build/tb", name]
+    test_start = time.monotonic()
+    result = None
     try:
         result = subprocess.run(command, cwd=root, env=env, capture_output=True, text=True,
                                 timeout=TIMEOUT)
+        (root / "test.log").write_text(result.stdout + result.stderr)
     except subprocess.TimeoutExpired:
-        return row, "timeout"
-    (root / "test.log").write_text(result.stdout + result.stderr)
-    # Only the log is kept, because 60 copies with their builds would fill the disk.
+        pass
+    times["test"] = time.monotonic() - test_start
+    times["total"] = time.monotonic() - start
+    profile(root, times)
+
+    # Only the logs are kept, because 60 copies with their builds would fill the disk.
     for folder in COPY + ["build"]:
         shutil.rmtree(root / folder, ignore_errors=True)
+
+    # A test stopped by the wall clock, here or by its own script, has not caught the mutant.
+    if result is None or "timed out" in result.stdout:
+        return "timeout"
     if result.returncode != 0:
         if "FAIL build" in result.stdout:
-            return row, "build error"
-        return row, "killed"
-    return row, "survived"
+            return "build error"
+        return "killed"
+    return "survived"
+
+
+class Rows:
+    """Hands out rows so that each test's first row builds alone before the others of that test.
+
+    The copies of one test differ in one file, so the later ones find every other object of the
+    build in the compiler cache. The first rows of every test come first, those of top-level
+    tests last, because their builds are the largest and make test builds them meanwhile.
+    """
+
+    def __init__(self, rows):
+        def top_level(row):
+            return not row["test"].startswith("unit:")
+
+        leaders = {}
+        for row in rows:
+            leaders.setdefault(row["test"], row)
+        first = sorted(leaders.values(), key=top_level)
+        self.pending = first + [row for row in rows if row not in first]
+        self.started = set()
+        self.built = set()
+        self.lock = threading.Condition()
+
+    def take(self):
+        with self.lock:
+            while self.pending:
+                for row in self.pending:
+                    if row["test"] in self.built or row["test"] not in self.started:
+                        self.pending.remove(row)
+                        self.started.add(row["test"])
+                        return row
+                self.lock.wait()
+            return None
+
+    def done(self, row):
+        with self.lock:
+            self.built.add(row["test"])
+            self.lock.notify_all()
 
 
 def main():
@@ -95,6 +167,7 @@ def main():
     start = time.monotonic()
 
     rows = [r for r in load() if not args.ids or r["id"] in args.ids]
+    missing = sorted(set(args.ids) - {r["id"] for r in rows})
     waived = {}
     waiver_file = Path("dv/mutants_waived.tsv")
     if waiver_file.exists():
@@ -102,18 +175,46 @@ def main():
             ident, reason = line.split("\t", 1)
             waived[ident] = reason
 
-    verdicts = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run(r, out), rows):
+    queue = Rows(rows)
+    results = {}
+    printing = threading.Lock()
+
+    def worker():
+        while (row := queue.take()) is not None:
+            times = {}
+            try:
+                verdict = run(row, out, times)
+            except Exception as error:  # a row that breaks the runner fails, the rest go on
+                verdict = f"runner error: {error}"
+            finally:
+                queue.done(row)
             note = ""
             if verdict == "survived" and row["id"] in waived:
                 verdict = "waived"
                 note = waived[row["id"]]
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}", flush=True)
-            verdicts.append(verdict)
+            with printing:
+                results[row["id"]] = (row, verdict, times)
+                print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}", flush=True)
 
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    # Seconds of each row, and its compiler cache hits and misses
+    with open(out / "times.tsv", "w") as timing:
+        timing.write("id\ttest\tverdict\t" + "\t".join(COLUMNS) + "\n")
+        for ident in sorted(results):
+            row, verdict, times = results[ident]
+            figures = "\t".join(f"{times.get(c, 0):.0f}" for c in COLUMNS)
+            timing.write(f"{ident}\t{row['test']}\t{verdict}\t{figures}\n")
+
+    for ident in missing:
+        print(f"{ident}\tnot in {TABLE}")
+    verdicts = [verdict for _, verdict, _ in results.values()]
     killed = verdicts.count("killed") + verdicts.count("waived")
-    others = len(verdicts) - killed
+    others = len(rows) - killed + len(missing)
     print(f"mutants: {killed} passed, {others} failed ({time.monotonic() - start:.0f}s)")
     sys.exit(0 if others == 0 else 1)
 
