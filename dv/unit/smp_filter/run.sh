@@ -45,10 +45,14 @@ for build in $builds; do
 
   for seed in $seeds; do
     log="$out/$name.seed$seed.log"
-    if timeout 600 "$out/$name/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +verilator+coverage+file+"$out/$name.seed$seed.dat" >"$log" 2>&1 &&
-      grep -q '^PASS$' "$log"; then
+    sim_status=0
+    timeout 600 "$out/$name/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$out/$name.seed$seed.dat" >"$log" 2>&1 || sim_status=$?
+    if [ "$sim_status" -eq 0 ] && grep -q '^PASS$' "$log"; then
       echo "PASS smp_filter $name seed $seed: $(grep -m1 -E '^(filter|round):' "$log")"
+    elif [ "$sim_status" -eq 124 ]; then
+      echo "FAIL smp_filter $name seed $seed: timed out after 600 s"
+      status=1
     else
       echo "FAIL smp_filter $name seed $seed: $(grep -m1 -E '%Error|FAIL' "$log" || echo 'no verdict')"
       status=1

@@ -35,10 +35,14 @@ fi
 status=0
 for seed in $seeds; do
   log="$out/seed$seed.log"
-  if timeout 600 "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$out/seed$seed.dat" >"$log" 2>&1 &&
-    grep -q '^PASS$' "$log"; then
+  sim_status=0
+  timeout 600 "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/seed$seed.dat" >"$log" 2>&1 || sim_status=$?
+  if [ "$sim_status" -eq 0 ] && grep -q '^PASS$' "$log"; then
     echo "PASS smp_probe seed $seed"
+  elif [ "$sim_status" -eq 124 ]; then
+    echo "FAIL smp_probe seed $seed: timed out after 600 s"
+    status=1
   else
     echo "FAIL smp_probe seed $seed: $(grep -m1 -E '%Error|FAIL' "$log" || echo 'no verdict')"
     status=1
