@@ -25,10 +25,24 @@ unexport MAKEFLAGS
 
 .PHONY: ci lint elab test coverage formal unit tb mutants synth pnr gls clean
 
-# Lint and elaboration run beside the test builds, and coverage reads the test builds' data
+# The stages run side by side, except that coverage reads the test builds' data. The mutants
+# take longest, so they start at once, beside the tests whose unit builds fill the compiler
+# cache for them. Each stage prints when it started and ended, in seconds from the start.
+CI_STAGES := ci-lint ci-elab ci-test ci-coverage ci-formal ci-mutants
+
+CI_START ?= $(shell date +%s)
+
 ci:
-	LINT_JOBS=2 ELAB_JOBS=2 $(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
-	$(MAKE) --no-print-directory coverage formal mutants
+	LINT_JOBS=2 ELAB_JOBS=2 $(MAKE) --no-print-directory -j$(words $(CI_STAGES)) --output-sync=target \
+	  BUILD=$(BUILD) CI_START=$$(date +%s) $(CI_STAGES)
+
+ci-coverage: ci-test
+
+ci-%:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) $* || status=$$?; \
+	echo "ci: $* from $$((start - $(CI_START))) s to $$(($$(date +%s) - $(CI_START))) s, exit status $$status"; \
+	exit $$status
 
 lint:
 	scripts/lint.sh $(BUILD)/lint
@@ -52,9 +66,11 @@ tb:
 mutants:
 	python3 scripts/run_mutants.py $(BUILD)/mutants $(MUTANTS)
 
+# The proofs and the equivalence checks run side by side
 formal:
-	formal/run.sh $(BUILD)/formal
-	formal/eqy/run.sh $(BUILD)/formal/eqy
+	formal/run.sh $(BUILD)/formal & proofs=$$!; \
+	formal/eqy/run.sh $(BUILD)/formal/eqy; equivalence=$$?; \
+	wait $$proofs && exit $$equivalence
 
 # SYNTH_TOP picks the top, e.g. make synth SYNTH_TOP=krl_smp_top BUILD=build/smp
 synth:
