@@ -24,11 +24,10 @@ lint_one() {
 }
 export -f lint_one
 
-# name, KRL_CFG define (- for none), file list and top
-{
-  grep -vE '^\s*(#|$)' syn/builds.list | sed 's|$| rtl/krl.f krl_top|'
-  echo "smp - rtl/krl_smp.f krl_smp_top"
-} >"$out/builds.txt"
+scripts/builds.sh >"$out/builds.txt" || {
+  echo "lint: FAILED (no table of builds)"
+  exit 1
+}
 
 xargs -P "$jobs" -L 1 bash -c 'lint_one "$0" "$1" "$2" "$3" "$4"' "$out" <"$out/builds.txt" |
   tee "$out/verdicts.txt"
