@@ -19,17 +19,25 @@ build() {
     { cat "$out/$top.build.log"; echo "FAIL build"; exit 1; }
 }
 
-build tb_krl_sfu "$rtl/krl_pkg.sv" "$rtl/krl_sfu_table.sv" "$rtl/krl_sfu_lane.sv" \
-  "$rtl/krl_sfu.sv" "$here/tb_krl_sfu.sv" &
-sfu_build=$!
-build tb_krl_cone_update "$rtl/krl_pkg.sv" "$rtl/krl_cone_update.sv" \
-  "$here/tb_krl_cone_update.sv" &
-cone_build=$!
-wait $sfu_build
-wait $cone_build
+# TOPS picks some of the two benches, e.g. TOPS=tb_krl_cone_update
+tops=${TOPS:-"tb_krl_cone_update tb_krl_sfu"}
+declare -A sources=(
+  [tb_krl_sfu]="$rtl/krl_pkg.sv $rtl/krl_sfu_table.sv $rtl/krl_sfu_lane.sv $rtl/krl_sfu.sv $here/tb_krl_sfu.sv"
+  [tb_krl_cone_update]="$rtl/krl_pkg.sv $rtl/krl_cone_update.sv $here/tb_krl_cone_update.sv"
+)
+
+pids=()
+for top in $tops; do
+  [ -n "${sources[$top]:-}" ] || { echo "FAIL build: no bench $top"; exit 1; }
+  build "$top" ${sources[$top]} &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid"
+done
 
 status=0
-for top in tb_krl_cone_update tb_krl_sfu; do
+for top in $tops; do
   "$out/$top/$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/$top.dat" 2>&1 | tee "$out/$top.log" || true
   if ! grep -q "^PASS $top" "$out/$top.log"; then
