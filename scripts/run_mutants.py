@@ -122,36 +122,41 @@ class Rows:
 
     The copies of one test differ in one file, so the later ones find every other object of the
     build in the compiler cache. The first rows of every test come first, those of top-level
-    tests last, because their builds are the largest and make test builds them meanwhile.
+    tests last, because their builds are the largest and make test builds them meanwhile. make
+    test takes the units in name order, so the mutants take them the other way round, and
+    neither compiles the same unit's objects at the same time as the other. The later rows go
+    longest first, as long as their test's first row took, so that no long row starts last.
     """
 
     def __init__(self, rows):
-        def top_level(row):
-            return not row["test"].startswith("unit:")
+        def order(row):
+            unit = row["test"].split()[0].removeprefix("unit:")
+            return (not row["test"].startswith("unit:"), [-ord(c) for c in unit])
 
         leaders = {}
         for row in rows:
             leaders.setdefault(row["test"], row)
-        first = sorted(leaders.values(), key=top_level)
-        self.pending = first + [row for row in rows if row not in first]
-        self.started = set()
-        self.built = set()
+        self.leaders = sorted(leaders.values(), key=order)
+        self.followers = [row for row in rows if row not in self.leaders]
+        self.seconds = {}
         self.lock = threading.Condition()
 
     def take(self):
         with self.lock:
-            while self.pending:
-                for row in self.pending:
-                    if row["test"] in self.built or row["test"] not in self.started:
-                        self.pending.remove(row)
-                        self.started.add(row["test"])
-                        return row
+            while self.leaders or self.followers:
+                if self.leaders:
+                    return self.leaders.pop(0)
+                ready = [row for row in self.followers if row["test"] in self.seconds]
+                if ready:
+                    row = max(ready, key=lambda r: self.seconds[r["test"]])
+                    self.followers.remove(row)
+                    return row
                 self.lock.wait()
             return None
 
-    def done(self, row):
+    def done(self, row, seconds):
         with self.lock:
-            self.built.add(row["test"])
+            self.seconds.setdefault(row["test"], seconds)
             self.lock.notify_all()
 
 
@@ -187,7 +192,7 @@ def main():
             except Exception as error:  # a row that breaks the runner fails, the rest go on
                 verdict = f"runner error: {error}"
             finally:
-                queue.done(row)
+                queue.done(row, times.get("total", 0))
             note = ""
             if verdict == "survived" and row["id"] in waived:
                 verdict = "waived"
