@@ -200,20 +200,19 @@ def main():
             with printing:
                 results[row["id"]] = (row, verdict, times)
                 print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}", flush=True)
+                figures = "\t".join(f"{times.get(c, 0):.0f}" for c in COLUMNS)
+                timing.write(f"{row['id']}\t{row['test']}\t{verdict}\t{figures}\n")
+                timing.flush()
 
+    # Seconds of each row, and its compiler cache hits and misses, in the order the rows end
+    timing = open(out / "times.tsv", "w")
+    timing.write("id\ttest\tverdict\t" + "\t".join(COLUMNS) + "\n")
     threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
     for thread in threads:
         thread.start()
     for thread in threads:
         thread.join()
-
-    # Seconds of each row, and its compiler cache hits and misses
-    with open(out / "times.tsv", "w") as timing:
-        timing.write("id\ttest\tverdict\t" + "\t".join(COLUMNS) + "\n")
-        for ident in sorted(results):
-            row, verdict, times = results[ident]
-            figures = "\t".join(f"{times.get(c, 0):.0f}" for c in COLUMNS)
-            timing.write(f"{ident}\t{row['test']}\t{verdict}\t{figures}\n")
+    timing.close()
 
     for ident in missing:
         print(f"{ident}\tnot in {TABLE}")
