@@ -117,15 +117,23 @@ def run(row, out, times):
     return "survived"
 
 
-class Rows:
-    """Hands out rows so that each test's first row builds alone before the others of that test.
+def build_of(row):
+    """The bench that a row's test builds: its unit, or its top-level testbench, and the knobs
+    other than those that only pick seeds or run length."""
+    test, *knobs = row["test"].split()
+    kind = test if test.startswith("unit:") else test.split(":")[0]
+    return " ".join([kind, *(k for k in knobs if not k.startswith(("SEED", "CYCLES")))])
 
-    The copies of one test differ in one file, so the later ones find every other object of the
-    build in the compiler cache. The first rows of every test come first, those of top-level
+
+class Rows:
+    """Hands out rows so that each bench's first row builds alone before the others of that bench.
+
+    The copies of one bench differ in one file, so the later ones find every other object of the
+    build in the compiler cache. The first rows of every bench come first, those of top-level
     tests last, because their builds are the largest and make test builds them meanwhile. make
     test takes the units in name order, so the mutants take them the other way round, and
     neither compiles the same unit's objects at the same time as the other. The later rows go
-    longest first, as long as their test's first row took, so that no long row starts last.
+    longest first, as long as their bench's first row took, so that no long row starts last.
     """
 
     def __init__(self, rows):
@@ -135,7 +143,7 @@ class Rows:
 
         leaders = {}
         for row in rows:
-            leaders.setdefault(row["test"], row)
+            leaders.setdefault(build_of(row), row)
         self.leaders = sorted(leaders.values(), key=order)
         self.followers = [row for row in rows if row not in self.leaders]
         self.seconds = {}
@@ -146,9 +154,9 @@ class Rows:
             while self.leaders or self.followers:
                 if self.leaders:
                     return self.leaders.pop(0)
-                ready = [row for row in self.followers if row["test"] in self.seconds]
+                ready = [row for row in self.followers if build_of(row) in self.seconds]
                 if ready:
-                    row = max(ready, key=lambda r: self.seconds[r["test"]])
+                    row = max(ready, key=lambda r: self.seconds[build_of(r)])
                     self.followers.remove(row)
                     return row
                 self.lock.wait()
@@ -156,7 +164,7 @@ class Rows:
 
     def done(self, row, seconds):
         with self.lock:
-            self.seconds.setdefault(row["test"], seconds)
+            self.seconds.setdefault(build_of(row), seconds)
             self.lock.notify_all()
 
 
