@@ -108,7 +108,8 @@ def run(row, out, times):
         shutil.rmtree(root / folder, ignore_errors=True)
 
     # A test stopped by the wall clock, here or by its own script, has not caught the mutant.
-    if result is None or "timed out" in result.stdout:
+    # The scripts say "timed out after" and the seconds, which no testbench message does.
+    if result is None or re.search(r"timed out after [0-9]+ ?s", result.stdout):
         return "timeout"
     if result.returncode != 0:
         if "FAIL build" in result.stdout:
