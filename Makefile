@@ -69,7 +69,7 @@ mutants:
 # The proofs and the equivalence checks run side by side
 formal:
 	formal/run.sh $(BUILD)/formal & proofs=$$!; \
-	formal/eqy/run.sh $(BUILD)/formal/eqy; equivalence=$$?; \
+	formal/equiv/run.sh $(BUILD)/formal/equiv; equivalence=$$?; \
 	wait $$proofs && exit $$equivalence
 
 # SYNTH_TOP picks the top, e.g. make synth SYNTH_TOP=krl_smp_top BUILD=build/smp

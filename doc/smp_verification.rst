@@ -397,14 +397,14 @@ widens it again. M57 loads the filter's sample registers on every valid
 term and on a stale last marker, not only on a valid last term, and nothing
 reads them before a valid last term loads them again. M61 limits a size of
 exactly 12 to 12. ``make formal`` proves all three with Yosys's equivalence
-passes in ``formal/eqy/run.sh``, which applies each row to a copy by the
+passes in ``formal/equiv/run.sh``, which applies each row to a copy by the
 mutant runner's own rule. ``equiv_make`` pairs the signals of product and
 mutant by name, and ``equiv_simple`` proves every pair equal from the cycles
 before it, with the pairs of those cycles taken as equal. The proof
 therefore holds for the two started from one register state, from the
 cycle given by its depth on. In the cycles before, the unpaired registers
 of M57 still hold that common state. The table gives each proof's depth and
-its times in ``formal/eqy/run.sh``, which runs the proofs side by side. The
+its times in ``formal/equiv/run.sh``, which runs the proofs side by side. The
 machine was shared with three layout runs, so the wall times are several
 times the CPU times.
 

@@ -677,9 +677,9 @@ credit count, read stage and bypass of ``krl_rob``, and the queue pointers,
 waiting requests and ID FIFOs of ``krl_attr_fetch``). The warp lists, reorder
 buffer and attribute fetch proofs use Bitwuzla, because Yices had not
 finished the first two after ten and six minutes and takes about four times
-as long on the third. ``make formal`` also runs ``formal/eqy/run.sh``, which
+as long on the third. ``make formal`` also runs ``formal/equiv/run.sh``, which
 applies mutant M26 to a copy under ``build/`` and proves it equivalent to the
-product with eqy.
+product with Yosys's ``equiv_make`` and ``equiv_simple`` passes.
 
 Mutants
 =======

@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Equivalence of the waived mutants with the product RTL, by Yosys's equiv passes
-# Usage: formal/eqy/run.sh [build folder] [mutant ids, every waived one by default]
+# Usage: formal/equiv/run.sh [build folder] [mutant ids, every waived one by default]
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$(realpath -m "${1:-$root/build/formal/eqy}")
+out=$(realpath -m "${1:-$root/build/formal/equiv}")
 shift $(($# > 0 ? 1 : 0))
 if [ $# -gt 0 ]; then ids=("$@"); else ids=(M26 M32 M57 M61); fi
 export TMPDIR=/tmp
