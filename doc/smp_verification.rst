@@ -87,9 +87,13 @@ without a request. A test with no progress for 500 cycles fails.
      - Isotropic samples whose lines are cached, response ready high. The
        worst latency must be 40 cycles or less.
    * - ``throughput``
-     - Bilinear, trilinear and 4-probe samples at 90% or more line hits with
-       read latency uniform over 50 to 200 cycles. The quad rate must be
-       0.95 per clock or more.
+     - Bilinear, trilinear and 4-probe samples scanned over a 256 × 256 RGBA8
+       texture in grids of 64 × 40, with read latency uniform over 50 to 200
+       cycles. Each kind is scanned near the rows (0.3 rad) at steps of 0.5
+       and 1.3 texels, and along both diagonals (45 and 135 degrees) at 1.3
+       texels. Every phase must keep 90% or more of line lookups hitting,
+       since it does not measure the target otherwise, and its quad rate must
+       be 0.95 per clock or more.
 
 The system testbench (``dv/smp_tb/krl_sys_tb.sv``) sends the hits of
 Krump-LOD's textured-plane scene to ``krl_top``, turns every response with

@@ -410,8 +410,10 @@ task automatic test_backpressure();
   finish_test();
 endtask
 
-// The set of a line in its tag bank, by the XOR fold of the design document. Only the choice of
-// lines depends on it, and with any other fold the test still checks every sample.
+// The set of a line in its tag bank, by the XOR fold of the design document for a build with
+// several sets per bank. The default build has one set of 32 ways per bank, so this is always 0
+// there. Only the choice of lines depends on it, and with any other fold every sample is still
+// checked.
 function automatic int unsigned set_of(longint unsigned line);
   int unsigned width = smp_set_w(Cfg);
   int unsigned set = 0;
@@ -423,9 +425,13 @@ task automatic test_set_full();
   krl_smp_slot_t texture;
   int unsigned tiles[$];
   int unsigned ready_low = 0;
+  int unsigned lines_low = '1, lines_high = 0;
   start();
   memory_latency(150, 200);
-  // A 4096 x 1 texture: tile x of texel x is x / 4, and even tiles share one tag bank.
+  // A 4096 x 1 texture: tile x of texel x is x / 4, and even tiles share one tag bank. Each round
+  // cycles over one to five lines more than a set has ways, all in one set of one bank, with
+  // reads slow enough that the set stays referenced. In the default build the set is the whole
+  // bank, so a round uses 33 to 37 lines of it.
   texture = make_texture(KrlSmpRgba8, 12, 0, 1);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
   for (int round = 0; round < 12; round++) begin
@@ -435,6 +441,15 @@ task automatic test_set_full();
     tiles.delete();
     for (int unsigned tile = parity; tile < 1024 && tiles.size() < count; tile += 2)
     if (set_of(64'(texture.base_line) + 64'(tile)) == set && chance(0.5)) tiles.push_back(tile);
+    if (tiles.size() <= Cfg.num_ways)
+      tb_error($sformatf(
+               "set_full: %0d lines found for set %0d, which has %0d ways",
+               tiles.size(),
+               set,
+               Cfg.num_ways
+               ));
+    if (tiles.size() < lines_low) lines_low = tiles.size();
+    if (tiles.size() > lines_high) lines_high = tiles.size();
     rsp_stall = round >= 8 ? 0.5 : 0.0;
     for (int k = 0; k < 120; k++) begin
       krl_smp_item item = new();
@@ -452,18 +467,24 @@ task automatic test_set_full();
     end
     drain();
   end
-  figures_extra = $sformatf(", cycles with a request held off %0d", ready_low);
+  figures_extra = $sformatf(
+      ", %0d to %0d lines per round in one set of %0d ways, cycles with a request held off %0d",
+      lines_low,
+      lines_high,
+      Cfg.num_ways,
+      ready_low
+  );
   finish_test();
 endtask
 
-// A scan of the 256 x 256 texture with a step in level-0 texels
-task automatic throughput_phase(string phase, int unsigned slot, real step, real lod,
+// A scan of the 256 x 256 texture with a step in level-0 texels, along a direction in radians
+task automatic throughput_phase(string phase, int unsigned slot, real step, real angle, real lod,
                                 real lod_minor, output real rate, output real hits);
   longint unsigned lookups_before = scoreboard.lookups_total;
   longint unsigned reads_before = ar_total;
   open_window();
   reads_outstanding_max = 0;
-  queue_scan(slot, 0.1, 0.2, step / 256.0, 0.3, 64, 40, lod, lod_minor);
+  queue_scan(slot, 0.1, 0.2, step / 256.0, angle, 64, 40, lod, lod_minor);
   drain();
   hits = hit_rate(scoreboard.lookups_total - lookups_before, ar_total - reads_before);
   rate = accept_rate(16);
@@ -481,29 +502,37 @@ task automatic throughput_phase(string phase, int unsigned slot, real step, real
 endtask
 
 task automatic test_throughput();
+  localparam real Pi = 3.141592653589793;
+  localparam int NumScans = 4;
   krl_smp_slot_t texture;
-  real rate[6], hits[6];
-  real   steps[2];
+  real rate, hits, sparse;
+  real steps[NumScans], angles[NumScans];
   string kinds[3] = '{"bilinear", "trilinear", "4-probe"};
+  real lods[3] = '{-1.0, 0.5, 2.5};
+  real lod_minors[3] = '{-1.0, 0.5, 0.5};
   start();
   memory_latency(50, 200);
   texture = make_texture(KrlSmpRgba8, 8, 8, 9);
   set_slot(0, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 0));
   set_slot(1, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 0, 1));
   set_slot(2, with_modes(texture, KrlSmpRepeat, KrlSmpRepeat, 2, 1));
-  // A dense scan, and a sparse one whose line hits come near the 90% of the target
-  steps[0] = 0.5;
-  steps[1] = real'(knobs.number("sparse_step_percent", 130)) / 100.0;
-  for (int k = 0; k < 2; k++) begin
-    throughput_phase(kinds[0], 0, steps[k], -1.0, -1.0, rate[3*k], hits[3*k]);
-    throughput_phase(kinds[1], 1, steps[k], 0.5, 0.5, rate[3*k+1], hits[3*k+1]);
-    throughput_phase(kinds[2], 2, steps[k], 2.5, 0.5, rate[3*k+2], hits[3*k+2]);
-  end
+
+  // A dense and a sparse scan near the rows, then the two diagonals at the sparse step. The
+  // sparse step keeps line hits near the 90% of the target.
+  sparse = real'(knobs.number("sparse_step_percent", 130)) / 100.0;
+  steps = '{0.5, sparse, sparse, sparse};
+  angles = '{0.3, 0.3, Pi / 4.0, 3.0 * Pi / 4.0};
   figures_extra = ", quads per clock";
-  for (int k = 0; k < 6; k++)
-    figures_extra = {
-      figures_extra, $sformatf(" %.3f %s (%.1f%% hits)", rate[k], kinds[k%3], hits[k])
-    };
+  for (int scan = 0; scan < NumScans; scan++) begin
+    for (int kind = 0; kind < 3; kind++) begin
+      string phase = $sformatf("%s at %.0f degrees", kinds[kind], angles[scan] * 180.0 / Pi);
+      throughput_phase(phase, kind, steps[scan], angles[scan], lods[kind], lod_minors[kind], rate,
+                       hits);
+      figures_extra = {
+        figures_extra, $sformatf(" %.3f %s step %.2f (%.1f%% hits)", rate, phase, steps[scan], hits)
+      };
+    end
+  end
   finish_test();
 endtask
 
