@@ -532,7 +532,7 @@ module tb_krl_smp_probe
     #1;
     req_valid   = 1'b0;
     wait_cycles = 0;
-    while (!quad_valid) begin
+    while (!quad_valid && wait_cycles < DrainLimit) begin
       @(posedge clk);
       #1;
       wait_cycles++;
@@ -541,7 +541,7 @@ module tb_krl_smp_probe
       fail($sformatf("probe latency %0d, expected %0d", wait_cycles + 1, ProbeLatency));
     end
     wait_cycles = 0;
-    while (!out_valid) begin
+    while (!out_valid && wait_cycles < DrainLimit) begin
       @(posedge clk);
       #1;
       wait_cycles++;
