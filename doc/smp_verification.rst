@@ -391,7 +391,7 @@ was drawn in its place.
    "Fill unit", "M38, M39, M41, M62", "``smp_fill`` unit test", "killed"
    "Data unit", "M42 to M45", "``smp_data`` unit test", "killed"
    "Probe generator", "M46 to M49", "``smp_probe`` unit test", "killed"
-   "Address unit", "M50 to M53", "``smp_probe`` unit test", "killed"
+   "Address unit", "M50 to M53", "``smp_probe`` unit test (M50 to M52), top-level ``smoke`` (M53, which stalls the address unit and trips the testbench's watchdog)", "killed"
    "Filter", "M54 to M58", "``smp_filter`` unit test", "M54 to M56 and M58 killed, M57 proved equivalent"
    "Register block", "M59 to M61", "top-level ``registers``", "M59 and M60 killed, M61 proved equivalent"
 
