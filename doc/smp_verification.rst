@@ -403,22 +403,23 @@ reads them before a valid last term loads them again. M61 limits a size of
 exactly 12 to 12. ``make formal`` proves all three with Yosys's equivalence
 passes in ``formal/equiv/run.sh``, which applies each row to a copy by the
 mutant runner's own rule. ``equiv_make`` pairs the signals of product and
-mutant by name, and ``equiv_simple`` proves every pair equal from the cycles
-before it, with the pairs of those cycles taken as equal. The proof
+mutant by name, ``equiv_struct`` merges the cells that are alike in both
+and pairs them too, and ``equiv_simple`` proves every pair equal from the
+cycles before it, with the pairs of those cycles taken as equal. The proof
 therefore holds for the two started from one register state, from the
 cycle given by its depth on. In the cycles before, the unpaired registers
 of M57 still hold that common state. The table gives each proof's depth and
-its times in ``formal/equiv/run.sh``, which runs the proofs side by side. The
-machine was shared with three layout runs, so the wall times are several
-times the CPU times.
+its wall time in ``formal/equiv/run.sh``, which runs the proofs side by side
+(119 s for all four with M26, user CPU 145 s). The machine was shared with
+three layout runs and a CI run.
 
 .. csv-table::
-   :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time", "User CPU time"
-   :widths: 10, 18, 8, 36, 14, 14
+   :header: "Mutant", "Unit", "Depth", "Leaves cut out", "Wall time"
+   :widths: 10, 18, 8, 40, 14
 
-   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "284 s", "61 s"
-   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "166 s", "30 s"
-   "M61", "``krl_smp_regs``", "1", "none", "100 s", "17 s"
+   "M32", "``krl_smp_tags``", "1", "``krl_lowest_set``, ``krl_rr_pick``", "117 s"
+   "M57", "``krl_smp_filter``", "2", "``krl_smp_decode``, ``krl_smp_blend``", "73 s"
+   "M61", "``krl_smp_regs``", "1", "none", "38 s"
 
 A leaf that is cut out is removed from both copies. Its outputs become
 inputs that the two share, and its inputs become pairs that must be proved

@@ -51,6 +51,10 @@ mutant_file() {
 # the copies and are left to the proof of the signals that read them.
 # A black box of a leaf with parameters keeps the default port widths, so hierarchy pads the
 # narrower instances' connections. Every connected bit is still a port of the proof.
+# equiv_struct first merges the cells that are alike in both copies and adds an equiv cell for
+# each pair it merges, so equiv_simple proves small cones. With 32 ways per tag bank, M32 did not
+# finish in 15 minutes without it. A pair that equiv_struct assumes wrongly stays unproved, and
+# equiv_status fails on it.
 prove_equiv() {
   local id=$1 top=$2 depth=$3 leaves=$4 unmatched=$5
   shift 5
@@ -89,6 +93,7 @@ prove_equiv() {
     echo "equiv_make -blacklist unmatched.txt gold gate equiv"
     echo "hierarchy -top equiv"
     echo "async2sync"
+    echo "equiv_struct"
     echo "equiv_simple -seq $depth"
     echo "equiv_status -assert"
   } >"$work/equiv.ys"
