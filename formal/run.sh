@@ -43,7 +43,9 @@ run_one() {
     cover) kind="cover to depth $depth" ;;
   esac
   start=$(date +%s)
-  (cd "$root/formal/$unit" && timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$work" "$unit.sby" "$task") \
+  # The proofs share the machine with every other CI stage, and beside three layout runs that
+  # slowed the reorder buffer's proof from 42 s alone to 865 s, so the time-out leaves room.
+  (cd "$root/formal/$unit" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f -d "$work" "$unit.sby" "$task") \
     >"$out/${unit}_$task.log" 2>&1
   end=$(date +%s)
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/${unit}_$task.log" | tail -1)
