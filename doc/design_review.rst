@@ -2,8 +2,8 @@
 Design review
 ==============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each row below is a fault they showed with a
+The plan was reviewed before design work against the requirements and the
+plan alone. Each row below is a fault the review showed with a
 concrete case, the fix now in the design, and the test or run that covers it.
 Rows 15 to 17 come from a second reading of the plan, and rows 18 and 19
 from a reading of the RTL.
@@ -184,8 +184,7 @@ from a reading of the RTL.
 Texture sampler
 ===============
 
-The sampler's plan was reviewed in the same way by a reviewer who had only
-the requirements and the plan. The throughput, quad FIFO depth, line count,
+The sampler's plan was reviewed in the same way. The throughput, quad FIFO depth, line count,
 outstanding reads, R-channel load, latency and bank-conflict budgets held.
 
 .. list-table::

@@ -114,8 +114,8 @@ all 32 lines of its bank are referenced, and the same scan runs at 1.000
 quads per clock (``make test``, ``throughput``). The compare stage matches a
 line against all 32 keys of its bank instead of the four keys of one set,
 which removes the set multiplexers and adds comparators. The tags come to
-41,850 cells and 6,456 um2, against 43,721 cells and 6,196 um2 with eight sets
-of four ways, and their worst setup slack at the slow corner is 1,222 ps
+41,636 cells and 6,438 um2, against 43,721 cells and 6,196 um2 with eight sets
+of four ways, and their worst setup slack at the slow corner is 1,219 ps
 (``make synth SYNTH_TOP=krl_smp_top``).
 
 Pipeline

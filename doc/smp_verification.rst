@@ -321,12 +321,12 @@ level, and the axis keeps only its direction. Such probes are counted apart
 Exclusions
 ----------
 
-Two rows of ``dv/coverage_exclusions.tsv`` are the sampler's. The package
+Three rows of ``dv/coverage_exclusions.tsv`` are the sampler's. The package
 ``krl_smp_pkg`` holds types, constants and functions, and Verilator places no
 line or branch points in package functions, so the file has no data. The
 function ``beat_byte`` of ``krl_smp_fill`` builds the texel map of the bank
-writes at elaboration and never runs in simulation, so its lines are not
-counted.
+writes at elaboration and never runs in simulation, so its lines and the
+two arms of its conditional are not counted.
 
 Results
 -------

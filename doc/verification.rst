@@ -688,9 +688,9 @@ Mutants
 and runs the row's test, which must fail. The rows are one-line RTL faults
 drawn by ``scripts/draw_mutants.py`` with ``shuf`` over the units' lines, each
 with an operator from a fixed list, and they never touch the product. The
-table has 30 rows, 16 of them in control logic, and each names the unit test
-that must catch it. A mutant that survives is listed with its reason in
-``dv/mutants_waived.tsv``, and M26, proved equivalent, is the only one. Rows
-are only added, and a row leaves the table only when its line is gone or it
+table's first 30 rows are Krump-LOD's, 16 of them in control logic, and each
+names the unit test that must catch it. A mutant that survives is listed
+with its reason in ``dv/mutants_waived.tsv``, and M26, proved equivalent, is
+Krump-LOD's only one. Rows are only added, and a row leaves the table only when its line is gone or it
 no longer builds. M03 left when the attribute read moved into the accept
 cycle, and M31 was drawn in its place with the same script.
