@@ -67,7 +67,7 @@ keeps this rule on ``rsp_o`` and the requester must keep it on ``req_i``.
 
    "``arvalid_o``", "out", "1", "Read address valid"
    "``arready_i``", "in", "1", "Read address ready"
-   "``arid_o``", "out", "log2(``num_read_ids``)", "Read ID, chosen by the sampler"
+   "``arid_o``", "out", "log2(``num_read_ids``), at least 1", "Read ID, chosen by the sampler"
    "``araddr_o``", "out", "``addr_w``", "Line address, a multiple of 64"
    "``arlen_o``", "out", "8", "1 (two beats)"
    "``arsize_o``", "out", "3", "5 (32 bytes)"
@@ -78,7 +78,7 @@ keeps this rule on ``rsp_o`` and the requester must keep it on ``req_i``.
    "``arqos_o``", "out", "4", "0"
    "``rvalid_i``", "in", "1", "Read data valid"
    "``rready_o``", "out", "1", "Read data ready, high whenever out of reset"
-   "``rid_i``", "in", "log2(``num_read_ids``)", "Read ID"
+   "``rid_i``", "in", "log2(``num_read_ids``), at least 1", "Read ID"
    "``rdata_i``", "in", "256", "Read data, bytes 0 to 31 of the line on the first beat"
    "``rresp_i``", "in", "2", "Read response"
    "``rlast_i``", "in", "1", "Set on the second beat"
@@ -117,12 +117,12 @@ have the same field names. Every size comes from the configuration struct
    :widths: 20, 10, 70
 
    "``num_slots``", "16", "Texture slots, a power of two from 1 to 16"
-   "``num_lines``", "128", "Cached lines of 64 bytes, four tag banks of ``num_lines / 4``"
+   "``num_lines``", "128", "Cached lines of 64 bytes, four tag banks of ``num_lines / 4``. A power of two from 4 to 128 and a multiple of 4 × ``num_ways``"
    "``num_ways``", "32", "Ways of each set in a tag bank, ``num_lines / 4`` for one set per bank"
-   "``quad_depth``", "256", "Quads held between the tags and the data banks"
-   "``num_read_ids``", "16", "AXI read IDs, a power of two"
-   "``max_reads``", "64", "Reads outstanding at most"
-   "``rsp_depth``", "16", "Responses held in the output queue"
+   "``quad_depth``", "256", "Quads held between the tags and the data banks, from 2 to 65,535"
+   "``num_read_ids``", "16", "AXI read IDs, a power of two, at most ``num_lines`` and below 128"
+   "``max_reads``", "64", "Reads outstanding at most, from 1 to 255"
+   "``rsp_depth``", "16", "Responses held in the output queue, from 1 to 255"
    "``addr_w``", "48", "Byte address width, at most 48"
 
 Requests and responses
@@ -372,7 +372,9 @@ Registers
 The APB4 slave has no wait states once ``pready_o`` is high. An access to an
 address not listed below, or with ``paddr_i[1:0]`` not zero, completes with
 ``pslverr_o`` set and has no effect. Writes to read-write registers update
-only the bytes whose ``pstrb_i`` bit is set. Writes to read-only registers are
+only the bytes whose ``pstrb_i`` bit is set. In write-only and write-1-to-clear
+registers a byte whose strobe is clear is taken as zero, so writing 1 to
+``CTRL`` with ``pstrb_i`` zero does not invalidate. Writes to read-only registers are
 ignored without error, and reads of write-only registers return zero without
 error. ``pprot_i`` is ignored. Bits not listed read as zero.
 
