@@ -177,7 +177,10 @@ task automatic apb_setup(input logic [ApbAddrW-1:0] address, input bit write,
   paddr = address;
   pwdata = write ? wdata : ApbDataW'($urandom);
   pstrb = write ? strobe : '0;
-  pprot = AxiProtW'($urandom);
+  // PPROT steps instead of taking a $urandom draw. The block ignores the port, so Verilator drops
+  // that draw from the RTL build but not from the netlist build, and the two would then draw
+  // different stimulus from the one seed.
+  pprot = pprot + 1'b1;
 endtask
 
 // Access phase, from just after the edge that ends the setup phase. A write takes effect in the
