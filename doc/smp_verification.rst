@@ -114,8 +114,8 @@ Unit testbenches
      - What it drives and checks
    * - ``smp_tags``
      - Random quads over a small pool of lines, releases in FIFO order, fill
-       errors, invalidates and backpressure, in the default build and two
-       small ones. Every entry's line slots are checked against a model of
+       errors, invalidates and backpressure, in the default build, a
+       full-size one of eight sets of four ways, and two small ones. Every entry's line slots are checked against a model of
        which key each slot holds, and the counts must return to zero.
    * - ``smp_fill``
      - Random line requests on the four bank queues against an AXI slave with
