@@ -37,7 +37,7 @@ module tb_krl_smp_filter
   } texel_mode_e;
 
   logic            clk;
-  logic            rst_n;
+  logic            rst_n = 1'b1;
   logic            in_valid;
   krl_smp_texels_t in_texels;
   logic            rsp_valid;

@@ -19,7 +19,7 @@ module tb_krl_smp_round
   } item_t;
 
   logic                              clk;
-  logic                              rst_n;
+  logic                              rst_n = 1'b1;
   logic                              valid_in;
   logic  [NumChannels-1:0][SumW-1:0] sum_in;
   logic                              srgb_in;

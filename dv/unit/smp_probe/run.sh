@@ -6,7 +6,7 @@ set -euo pipefail
 
 out=$(realpath -m "${1:-build/unit/smp_probe}")
 cd "$(dirname "$0")/../../.."
-seeds=${SEEDS:-"1 2 3"}
+seeds=${SEEDS:-"1 2 3 103 109"}
 mkdir -p "$out"
 
 # The committed table must be what the generator writes

@@ -20,7 +20,7 @@ module tb_krl_smp_probe
   } expect_t;
 
   logic                               clk;
-  logic                               rst_n;
+  logic                               rst_n = 1'b1;
   logic                               req_valid;
   logic                               req_ready;
   krl_smp_req_t                       req;
@@ -564,7 +564,7 @@ module tb_krl_smp_probe
       end
 
       // Reset once in mid-traffic, which drops every sample in flight
-      if (!reset_done && sent == Requests / 2 && expected.size() > 8) begin
+      if (!reset_done && sent >= Requests / 2 && expected.size() > 4) begin
         reset_done = 1'b1;
         rst_n = 1'b0;
         req_valid = 1'b0;

@@ -14,7 +14,7 @@ module tb_smp_regs_header
   );
 
   logic                                clk;
-  logic                                rst_n;
+  logic                                rst_n = 1'b1;
   logic                                psel;
   logic                                penable;
   logic                                pwrite;

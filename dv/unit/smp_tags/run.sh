@@ -5,7 +5,7 @@ set -euo pipefail
 
 out=$(realpath -m "${1:-build/unit/smp_tags}")
 cd "$(dirname "$0")/../../.."
-seeds=${SEEDS:-"1 2 3"}
+seeds=${SEEDS:-"1 2 3 104"}
 mkdir -p "$out"
 
 files=(

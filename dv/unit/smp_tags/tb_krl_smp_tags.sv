@@ -48,7 +48,7 @@ module tb_krl_smp_tags
   } loss_e;
 
   logic                                          clk;
-  logic                                          rst_n;
+  logic                                          rst_n = 1'b1;
   logic                                          quad_valid;
   logic                                          quad_ready;
   krl_smp_addr_quad_t                            quad;
