@@ -122,7 +122,7 @@ module krl_smp_regs
     SelSlotCtrl,
     SelSlotBaseLo,
     SelSlotBaseHi
-  } reg_sel_e;
+  } reg_select_e;
 
   // Slot fields other than the base
   typedef struct packed {
@@ -152,30 +152,30 @@ module krl_smp_regs
     $error("a size does not fit its SIZES or QUEUES field");
   end
 
-  logic                                      ready_q;
-  logic                                      access;
-  logic                                      wr;
-  reg_sel_e                                  sel;
-  logic       [ SlotIdxW-1:0]                slot_idx;
-  logic       [CountIdxW-1:0]                count_idx;
-  logic       [ ApbDataW-1:0]                strb_mask;
-  logic       [ ApbDataW-1:0]                wdata_masked;
-  logic       [ ApbDataW-1:0]                rdata;
-  logic       [ ApbDataW-1:0]                sizes_value;
-  logic       [ ApbDataW-1:0]                queues_value;
+  logic                                       ready_q;
+  logic                                       access;
+  logic                                       wr;
+  reg_select_e                                reg_select;
+  logic        [ SlotIdxW-1:0]                slot_index;
+  logic        [CountIdxW-1:0]                count_index;
+  logic        [ ApbDataW-1:0]                strobe_mask;
+  logic        [ ApbDataW-1:0]                write_data;
+  logic        [ ApbDataW-1:0]                rdata;
+  logic        [ ApbDataW-1:0]                sizes_value;
+  logic        [ ApbDataW-1:0]                queues_value;
 
-  slot_ctrl_t [ NumSlots-1:0]                ctrl_q;
-  logic       [ NumSlots-1:0][BaseLineW-1:0] base_q;
-  logic       [LineAddrW-1:0]                base_line;
-  logic       [ ApbDataW-1:0]                ctrl_word;
-  slot_ctrl_t                                ctrl_new;
-  logic       [LineAddrW-1:0]                base_new;
-  logic                                      invalidate_q;
-  logic       [NumStatus-1:0]                status_q;
-  logic       [NumStatus-1:0]                status_set;
-  logic       [NumCounts-1:0][CountIncW-1:0] count_inc;
-  logic       [SmpCountW-1:0]                count_q      [NumCounts];
-  logic       [  SmpCountW:0]                count_sum    [NumCounts];
+  slot_ctrl_t  [ NumSlots-1:0]                ctrl_q;
+  logic        [ NumSlots-1:0][BaseLineW-1:0] base_q;
+  logic        [LineAddrW-1:0]                base_line;
+  logic        [ ApbDataW-1:0]                ctrl_word;
+  slot_ctrl_t                                 ctrl_new;
+  logic        [LineAddrW-1:0]                base_new;
+  logic                                       invalidate_q;
+  logic        [NumStatus-1:0]                status_q;
+  logic        [NumStatus-1:0]                status_set;
+  logic        [NumCounts-1:0][CountIncW-1:0] count_inc;
+  logic        [SmpCountW-1:0]                count_q      [NumCounts];
+  logic        [  SmpCountW:0]                count_sum    [NumCounts];
 
   // Merge the strobed bytes of the write data into a register's current value
   function automatic logic [ApbDataW-1:0] merge_bytes(
@@ -245,37 +245,37 @@ module krl_smp_regs
 
   always_comb begin
     for (int unsigned b = 0; b < ApbStrbW; b++) begin
-      strb_mask[b*ByteW+:ByteW] = {ByteW{pstrb_i[b]}};
+      strobe_mask[b*ByteW+:ByteW] = {ByteW{pstrb_i[b]}};
     end
   end
 
-  assign wdata_masked = pwdata_i & strb_mask;
+  assign write_data  = pwdata_i & strobe_mask;
 
   // Address decode
-  assign slot_idx = SlotIdxW'(paddr_i[SlotFieldLsb+:SlotFieldW]);
-  assign count_idx = paddr_i[WordAlignW+:CountIdxW];
+  assign slot_index  = SlotIdxW'(paddr_i[SlotFieldLsb+:SlotFieldW]);
+  assign count_index = paddr_i[WordAlignW+:CountIdxW];
 
   always_comb begin
-    sel = SelNone;
+    reg_select = SelNone;
     if (paddr_i[WordAlignW-1:0] == '0) begin
       unique case (paddr_i)
-        AddrId:      sel = SelId;
-        AddrSizes:   sel = SelSizes;
-        AddrQueues:  sel = SelQueues;
-        AddrCtrl:    sel = SelCtrl;
-        AddrStatus:  sel = SelStatus;
-        AddrSamples: sel = SelCount;
-        AddrQuads:   sel = SelCount;
-        AddrLookups: sel = SelCount;
-        AddrMisses:  sel = SelCount;
+        AddrId:      reg_select = SelId;
+        AddrSizes:   reg_select = SelSizes;
+        AddrQueues:  reg_select = SelQueues;
+        AddrCtrl:    reg_select = SelCtrl;
+        AddrStatus:  reg_select = SelStatus;
+        AddrSamples: reg_select = SelCount;
+        AddrQuads:   reg_select = SelCount;
+        AddrLookups: reg_select = SelCount;
+        AddrMisses:  reg_select = SelCount;
         default: begin
           if (paddr_i[SlotPageLsb+:SlotPageW] == SlotPage
               && 32'(paddr_i[SlotFieldLsb+:SlotFieldW]) < NumSlots) begin
             unique case (paddr_i[WordAlignW+:SlotWordW])
-              SlotWordCtrl:   sel = SelSlotCtrl;
-              SlotWordBaseLo: sel = SelSlotBaseLo;
-              SlotWordBaseHi: sel = SelSlotBaseHi;
-              default:        sel = SelNone;
+              SlotWordCtrl:   reg_select = SelSlotCtrl;
+              SlotWordBaseLo: reg_select = SelSlotBaseLo;
+              SlotWordBaseHi: reg_select = SelSlotBaseHi;
+              default:        reg_select = SelNone;
             endcase
           end
         end
@@ -293,17 +293,17 @@ module krl_smp_regs
   assign queues_value = {
     SizeFieldW'(Cfg.rsp_depth), SizeFieldW'(Cfg.num_read_ids), DepthFieldW'(Cfg.quad_depth)
   };
-  assign ctrl_word = pack_ctrl(ctrl_q[slot_idx]);
-  assign base_line = LineAddrW'(base_q[slot_idx]);
+  assign ctrl_word = pack_ctrl(ctrl_q[slot_index]);
+  assign base_line = LineAddrW'(base_q[slot_index]);
 
   always_comb begin
     rdata = '0;
-    unique case (sel)
+    unique case (reg_select)
       SelId:         rdata = IdValue;
       SelSizes:      rdata = sizes_value;
       SelQueues:     rdata = queues_value;
       SelStatus:     rdata = ApbDataW'(status_q);
-      SelCount:      rdata = count_q[count_idx];
+      SelCount:      rdata = count_q[count_index];
       SelSlotCtrl:   rdata = ctrl_word;
       SelSlotBaseLo: rdata = {base_line[BaseLoW-1:0], LineBytesW'(0)};
       SelSlotBaseHi: rdata = ApbDataW'(base_line[BaseLoW+:BaseHiW]);
@@ -312,19 +312,19 @@ module krl_smp_regs
   end
 
   assign prdata_o  = access && !pwrite_i ? rdata : '0;
-  assign pslverr_o = access && sel == SelNone;
+  assign pslverr_o = access && reg_select == SelNone;
 
   // Slot table
-  assign ctrl_new  = limit_ctrl(merge_bytes(ctrl_word, pwdata_i, strb_mask));
+  assign ctrl_new  = limit_ctrl(merge_bytes(ctrl_word, pwdata_i, strobe_mask));
 
   always_comb begin
     base_new = base_line;
-    if (sel == SelSlotBaseLo) begin
-      base_new[BaseLoW-1:0] = BaseLoW'(
-          merge_bytes({base_line[BaseLoW-1:0], LineBytesW'(0)}, pwdata_i, strb_mask) >> LineBytesW);
+    if (reg_select == SelSlotBaseLo) begin
+      base_new[BaseLoW-1:0] = BaseLoW'(merge_bytes({base_line[BaseLoW-1:0], LineBytesW'(0)},
+                                                   pwdata_i, strobe_mask) >> LineBytesW);
     end else begin
       base_new[BaseLoW+:BaseHiW] =
-          BaseHiW'(merge_bytes(ApbDataW'(base_line[BaseLoW+:BaseHiW]), pwdata_i, strb_mask));
+          BaseHiW'(merge_bytes(ApbDataW'(base_line[BaseLoW+:BaseHiW]), pwdata_i, strobe_mask));
     end
   end
 
@@ -333,12 +333,17 @@ module krl_smp_regs
       ctrl_q <= '0;
       base_q <= '0;
     end else if (wr) begin
-      unique case (sel)
-        SelSlotCtrl:                  ctrl_q[slot_idx] <= ctrl_new;
-        SelSlotBaseLo, SelSlotBaseHi: base_q[slot_idx] <= BaseLineW'(base_new);
+      unique case (reg_select)
+        SelSlotCtrl:                  ctrl_q[slot_index] <= ctrl_new;
+        SelSlotBaseLo, SelSlotBaseHi: base_q[slot_index] <= BaseLineW'(base_new);
         default:                      ;
       endcase
     end
+  end
+
+  if (BaseLineW < LineAddrW) begin : gen_unused_base
+    logic unused_base;
+    assign unused_base = ^base_new[LineAddrW-1:BaseLineW];
   end
 
   for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_out
@@ -361,7 +366,7 @@ module krl_smp_regs
     if (!rst_ni) begin
       invalidate_q <= 1'b0;
     end else begin
-      invalidate_q <= wr && sel == SelCtrl && wdata_masked[InvalidateBit];
+      invalidate_q <= wr && reg_select == SelCtrl && write_data[InvalidateBit];
     end
   end
 
@@ -394,8 +399,7 @@ module krl_smp_regs
   end
 
   // Status and counters
-  // A sticky bit set by a response wins over a clear in the same cycle, so no event is lost
-  // from STATUS. A counter clear wins over a count.
+  // A response's set wins over a clear in STATUS, and a clear wins over a count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
@@ -403,13 +407,13 @@ module krl_smp_regs
         count_q[k] <= '0;
       end
     end else begin
-      if (wr && sel == SelStatus) begin
-        status_q <= (status_q & ~wdata_masked[NumStatus-1:0]) | status_set;
+      if (wr && reg_select == SelStatus) begin
+        status_q <= (status_q & ~write_data[NumStatus-1:0]) | status_set;
       end else begin
         status_q <= status_q | status_set;
       end
       for (int unsigned k = 0; k < NumCounts; k++) begin
-        if (wr && sel == SelCount && count_idx == CountIdxW'(k)) begin
+        if (wr && reg_select == SelCount && count_index == CountIdxW'(k)) begin
           count_q[k] <= '0;
         end else if (count_sum[k][SmpCountW]) begin
           count_q[k] <= CountMax;
@@ -424,7 +428,7 @@ module krl_smp_regs
 `ifndef SYNTHESIS
   logic slot_write;
 
-  assign slot_write = wr && (sel == SelSlotCtrl || sel == SelSlotBaseLo || sel == SelSlotBaseHi);
+  assign slot_write = wr && (reg_select == SelSlotCtrl || reg_select == SelSlotBaseLo || reg_select == SelSlotBaseHi);
 
   ready_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
@@ -436,11 +440,11 @@ module krl_smp_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) pwrite_i |-> prdata_o == '0);
   invalidate_after_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) invalidate_o |-> $past(
-      wr && sel == SelCtrl && !pslverr_o
+      wr && reg_select == SelCtrl && !pslverr_o
   ));
   invalidate_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr && sel == SelCtrl && pwdata_i[InvalidateBit] && pstrb_i[0] |=> invalidate_o);
+    wr && reg_select == SelCtrl && pwdata_i[InvalidateBit] && pstrb_i[0] |=> invalidate_o);
   slots_on_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_write |=> $stable(slots_o));
   status_coord_a :
@@ -454,7 +458,7 @@ module krl_smp_regs
     rsp_done_i && rsp_status_i == KrlSmpStFetch |=> status_q[StatusFetchBit]);
   status_sticky_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(wr && sel == SelStatus) |=> (status_q & $past(
+    !(wr && reg_select == SelStatus) |=> (status_q & $past(
       status_q
   )) == $past(
       status_q
@@ -470,11 +474,11 @@ module krl_smp_regs
   for (genvar k = 0; k < NumCounts; k++) begin : gen_count_check
     count_saturates_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[k] == CountMax && !(wr && sel == SelCount && count_idx == CountIdxW'(k))
+      count_q[k] == CountMax && !(wr && reg_select == SelCount && count_index == CountIdxW'(k))
       |=> count_q[k] == CountMax);
     count_clear_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr && sel == SelCount && count_idx == CountIdxW'(k) |=> count_q[k] == '0);
+      wr && reg_select == SelCount && count_index == CountIdxW'(k) |=> count_q[k] == '0);
   end
 
   // A slot's fields are limited from its first CTRL write on, and all zero before it
