@@ -263,8 +263,8 @@ module krl_smp_addr
       in_i.log2_width - LogSizeW'(in_i.level) : '0;
   assign in_level_h = in_i.log2_height > LogSizeW'(in_i.level) ?
       in_i.log2_height - LogSizeW'(in_i.level) : '0;
-  assign in_shift_u = 23 - int'(in_i.step_u.exp) - int'(in_level_w);
-  assign in_shift_v = 23 - int'(in_i.step_v.exp) - int'(in_level_h);
+  assign in_shift_u = StepPlaceMax - int'(in_i.step_u.exp) - int'(in_level_w);
+  assign in_shift_v = StepPlaceMax - int'(in_i.step_v.exp) - int'(in_level_h);
 
   out_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o);
@@ -285,7 +285,8 @@ module krl_smp_addr
     in_valid_i && in_i.tag.status == KrlSmpStOk |->
       in_i.log2_width <= LogSizeW'(LogSizeMax) && in_i.log2_height <= LogSizeW'(LogSizeMax) &&
       in_i.probe != ProbeW'(-int'(ProbesMax)) &&
-      in_shift_u >= 0 && in_shift_u <= 86 && in_shift_v >= 0 && in_shift_v <= 86);
+      in_shift_u >= 0 && in_shift_u <= StepShiftMax &&
+      in_shift_v >= 0 && in_shift_v <= StepShiftMax);
 
   // Axis results, checked here because the axis stages carry no valid
   for (genvar axis = 0; axis < 2; axis++) begin : g_axis_checks

@@ -1,7 +1,7 @@
 // Texture sampler position and wrap of one axis
 //
 // We turn a quad's centre, probe offset and half step into the two wrapped texel
-// coordinates of its bilinear footprint on one axis, in five stages that load together on
+// coordinates of its bilinear footprint on one axis, in four stages that load together on
 // en_i. The step keeps only its low 32 bits of 2^-16 texels, which is exact for repeat and
 // mirrored repeat because their periods are at most 2^29. For the clamp modes a step of
 // 2^31 or more puts every nonzero probe offset beyond the level, so we keep its direction
@@ -31,8 +31,8 @@ module krl_smp_axis
     output logic [    SubW-1:0] frac_o
 );
 
-  localparam int unsigned ShiftW = 7;  // 23 - (E + wl), 0 to 86
-  localparam int unsigned StepExtW = StepMantW + 23;  // step below 2^55
+  localparam int unsigned ShiftW = $clog2(StepShiftMax + 1);
+  localparam int unsigned StepExtW = StepMantW + StepPlaceMax;  // step below 2^55
   localparam int unsigned StepKeepW = 32;
   localparam int unsigned ProbeMagW = ProbeW - 1;
   localparam int unsigned ProductW = StepKeepW + ProbeMagW;
@@ -88,10 +88,10 @@ module krl_smp_axis
   logic                          border_a;
   logic                          border_b;
 
-  // Stage 1: the step is mant * 2^(E + wl), shifted right from 2^23 above its place
+  // Stage 1: the step is mant * 2^(E + wl), shifted right from 2^StepPlaceMax above its place
   assign size = log2_size_i > LogSizeW'(level_i) ? log2_size_i - LogSizeW'(level_i) : '0;
-  assign shift = ShiftW'(23) - ShiftW'(step_i.exp) - ShiftW'(size);
-  assign step_full = {step_i.mant, 23'b0} >> shift;
+  assign shift = ShiftW'(StepPlaceMax) - ShiftW'(step_i.exp) - ShiftW'(size);
+  assign step_full = {step_i.mant, {StepPlaceMax{1'b0}}} >> shift;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin

@@ -59,6 +59,12 @@ package krl_smp_pkg;
   localparam int unsigned StepMantW = SmpAxisW + ExpTableW - 1;  // |axis| * T, 32 bits
   localparam int unsigned StepExpW = 8;  // signed
 
+  // Step exponent E of a quad, and E + wl at a level 2^wl texels wide
+  localparam int StepExpMin = -63;
+  localparam int StepExpMax = 17;
+  localparam int StepPlaceMax = StepExpMax + LogSizeMax / 2;  // 23
+  localparam int StepShiftMax = StepPlaceMax - StepExpMin;  // 86
+
   // Tags, lines and data banks
   localparam int unsigned NumBanks = 4;
   localparam int unsigned BankW = 2;
@@ -72,7 +78,7 @@ package krl_smp_pkg;
   // AXI read of one line, two 32-byte beats
   localparam int unsigned LineBeats = 2;
   localparam logic [AxiLenW-1:0] LineArLen = AxiLenW'(LineBeats - 1);
-  localparam logic [AxiSizeW-1:0] LineArSize = 3'd5;
+  localparam logic [AxiSizeW-1:0] LineArSize = AxiSizeW'($clog2(AxiDataW / 8));
 
   localparam int unsigned SmpCountW = 32;
 

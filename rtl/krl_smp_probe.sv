@@ -556,7 +556,7 @@ module krl_smp_probe
   step_exp_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     quad_valid_o |->
-      quad_o.step_u.exp >= StepExpW'(-63) && quad_o.step_u.exp <= StepExpW'(17) &&
+      quad_o.step_u.exp >= StepExpW'(StepExpMin) && quad_o.step_u.exp <= StepExpW'(StepExpMax) &&
       quad_o.step_v.exp == quad_o.step_u.exp);
 
   // Centre within the wrap mode's range
@@ -577,6 +577,7 @@ module krl_smp_probe
   end
 
   // Samples in flight: the skid, two stages and the expander
+  localparam int unsigned InFlightMax = 5;
   int unsigned samples_in;
   int unsigned samples_out;
 
@@ -591,7 +592,7 @@ module krl_smp_probe
   end
 
   in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) samples_in - samples_out <= 5);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samples_in - samples_out <= InFlightMax);
 `endif
 
 endmodule
