@@ -2,8 +2,6 @@
 module krl_smp_decode
   import krl_smp_pkg::*;
 #(
-    localparam int unsigned UnormW = 8,
-    localparam int unsigned LinearW = 17,
     localparam int unsigned ColorChannels = NumChannels - 1
 ) (
     input  logic            [       TexelW-1:0]              texel_i,

@@ -30,8 +30,6 @@ module krl_smp_filter
 
   localparam int unsigned RspDepth = Cfg.rsp_depth;
   localparam int unsigned ColorChannels = NumChannels - 1;
-  localparam int unsigned UnormW = 8;
-  localparam int unsigned LinearW = 2 * UnormW + 1;  // sRGB entries up to 65536
   localparam int unsigned BlendW = LinearW + 2 * SubW;  // bilinear sums up to 2^32
   localparam int unsigned TermW = BlendW + WeightW;
   localparam int unsigned SumW = BlendW + SubW + AnisoLog2Max;
@@ -98,6 +96,7 @@ module krl_smp_filter
     );
   end
 
+  // Quad fields
   always_comb begin
     in_info.id           = in_q.tag.id;
     in_info.first        = in_q.tag.first;
@@ -109,10 +108,10 @@ module krl_smp_filter
   end
 
   // Quad stages
-  logic                  dec_valid_q;
-  quad_info_t            dec_info_q;
-  logic       [SubW-1:0] dec_frac_u_q;
-  logic       [SubW-1:0] dec_frac_v_q;
+  logic                  decode_valid_q;
+  quad_info_t            decode_info_q;
+  logic       [SubW-1:0] decode_frac_u_q;
+  logic       [SubW-1:0] decode_frac_v_q;
   logic                  row_valid_q;
   quad_info_t            row_info_q;
   logic       [SubW-1:0] row_frac_v_q;
@@ -121,25 +120,25 @@ module krl_smp_filter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q  <= 1'b0;
-      row_valid_q  <= 1'b0;
+      decode_valid_q <= 1'b0;
+      row_valid_q <= 1'b0;
       quad_valid_q <= 1'b0;
     end else begin
-      dec_valid_q  <= in_valid_q;
-      row_valid_q  <= dec_valid_q;
+      decode_valid_q <= in_valid_q;
+      row_valid_q <= decode_valid_q;
       quad_valid_q <= row_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
-      dec_info_q   <= in_info;
-      dec_frac_u_q <= in_q.frac_u;
-      dec_frac_v_q <= in_q.frac_v;
+      decode_info_q   <= in_info;
+      decode_frac_u_q <= in_q.frac_u;
+      decode_frac_v_q <= in_q.frac_v;
     end
-    if (dec_valid_q) begin
-      row_info_q   <= dec_info_q;
-      row_frac_v_q <= dec_frac_v_q;
+    if (decode_valid_q) begin
+      row_info_q   <= decode_info_q;
+      row_frac_v_q <= decode_frac_v_q;
     end
     if (row_valid_q) begin
       quad_info_q <= row_info_q;
@@ -171,8 +170,8 @@ module krl_smp_filter
         .rst_ni        (rst_ni),
         .code_valid_i  (in_valid_q),
         .code_i        (code),
-        .corner_valid_i(dec_valid_q),
-        .frac_u_i      (dec_frac_u_q),
+        .corner_valid_i(decode_valid_q),
+        .frac_u_i      (decode_frac_u_q),
         .row_valid_i   (row_valid_q),
         .frac_v_i      (row_frac_v_q),
         .quad_valid_i  (quad_valid_q),
@@ -238,6 +237,7 @@ module krl_smp_filter
     end
   end
 
+  // Sample register
   logic                        sample_valid_q;
   sum_t      [NumChannels-1:0] sample_sum_q;
   logic                        sample_srgb_q;

@@ -34,6 +34,8 @@ package krl_smp_pkg;
   localparam int unsigned SmpLodW = 14;  // s5.8, as Krump-LOD's lod
   localparam int unsigned SmpAxisW = 16;  // s1.14, as Krump-LOD's axis
   localparam int unsigned NumChannels = 4;
+  localparam int unsigned UnormW = 8;
+  localparam int unsigned LinearW = 2 * UnormW + 1;  // sRGB entries up to 65536
 
   // Slot fields
   localparam int unsigned SmpAddrMaxW = 48;
