@@ -34,11 +34,11 @@ module krl_smp_round
   localparam int unsigned WorkBytes = (WorkW + ByteW - 1) / ByteW;
   localparam int unsigned ByteSumW = ByteW + $clog2(WorkBytes + 1);
   localparam int unsigned QuotW = WorkW - ByteW + 1;
-  localparam int unsigned ChainW = 5 * ByteW;  // q modulo 2^40
+  localparam int unsigned Copies = 5;
+  localparam int unsigned ChainW = Copies * ByteW;  // q modulo 2^40
   localparam logic [ByteW-1:0] ByteOnes = '1;
 
   // Fixed-point value Z = A / C * 2^FracW, leading bits of q then r repeated
-  localparam int unsigned Copies = 5;
   localparam int unsigned FracW = Copies * ByteW;
   localparam int unsigned ZW = QuotW + FracW;
   localparam int unsigned LinearScaleW = 16;
@@ -54,7 +54,7 @@ module krl_smp_round
   typedef logic [ZW-1:0] fixed_t;
 
   if (SumW > WorkW || QuotW > ChainW) begin : g_bad_width
-    $error("krl_smp_round: sums are exact below 2^45 only");
+    $error("krl_smp_round: sums are exact below 2^%0d only", WorkW);
   end
 
   // Residue of A by 255 from its byte sum, with 255 standing for zero
