@@ -79,7 +79,7 @@ module krl_smp_data
     $error("krl_smp_data: quad_depth must be at least 2 and rsp_depth at least 1");
   end
 
-  // A build with fewer than 128 lines leaves the slot's top bits at zero
+  // A build with fewer lines than a slot can name leaves the slot's top bits at zero
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RowW-1:0] line_row(logic [LineW-1:0] line);
     return RowW'(line);

@@ -90,7 +90,7 @@ module krl_smp_fill
     int unsigned entry;
     int unsigned tx;
     int unsigned ty;
-    tile_log2_width = size_log2 == 2 ? 2 : 3;
+    tile_log2_width = int'(smp_tile_log2_width(krl_smp_texel_e'(size_log2)));
     entry = k >> size_log2;
     tx = 2 * (entry & ((1 << (tile_log2_width - 1)) - 1)) + (bank & 1);
     ty = 2 * (entry >> (tile_log2_width - 1)) + (bank >> 1);
@@ -336,7 +336,7 @@ module krl_smp_fill
   localparam int unsigned BankLines = NumLines / NumBanks;
   localparam int unsigned RowW = $clog2(NumLines);
 
-  // A build with fewer than 128 lines leaves the slot's top bits at zero
+  // A build with fewer lines than a slot can name leaves the slot's top bits at zero
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RowW-1:0] line_row(logic [LineW-1:0] line);
     return RowW'(line);
