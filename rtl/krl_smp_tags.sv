@@ -136,8 +136,8 @@ module krl_smp_tags
   logic [NumBanks-1:0][NumWays-1:0] act_equal;
   logic [NumBanks-1:0] act_same_set_q;
   logic [NumBanks-1:0] act_same_key_q;
-  logic [NumBanks-1:0] prev_alloc_q;
-  logic [NumBanks-1:0][WayW-1:0] prev_way_q;
+  logic [NumBanks-1:0] previous_alloc_q;
+  logic [NumBanks-1:0][WayW-1:0] previous_way_q;
 
   // Ways of the acting quad's set, by bank
   logic [NumBanks-1:0][NumWays-1:0] fresh;
@@ -239,8 +239,8 @@ module krl_smp_tags
   always_comb begin
     act_equal = act_equal_q;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (prev_alloc_q[b] && act_same_set_q[b]) begin
-        act_equal[b][prev_way_q[b]] = act_same_key_q[b];
+      if (previous_alloc_q[b] && act_same_set_q[b]) begin
+        act_equal[b][previous_way_q[b]] = act_same_key_q[b];
       end
     end
   end
@@ -300,13 +300,13 @@ module krl_smp_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      act_valid_q    <= 1'b0;
-      act_set_q      <= '0;
-      act_equal_q    <= '0;
-      act_same_set_q <= '0;
-      act_same_key_q <= '0;
-      prev_alloc_q   <= '0;
-      prev_way_q     <= '0;
+      act_valid_q      <= 1'b0;
+      act_set_q        <= '0;
+      act_equal_q      <= '0;
+      act_same_set_q   <= '0;
+      act_same_key_q   <= '0;
+      previous_alloc_q <= '0;
+      previous_way_q   <= '0;
     end else begin
       if (act_free) begin
         act_valid_q    <= cmp_valid_q;
@@ -317,8 +317,8 @@ module krl_smp_tags
       end else begin
         act_equal_q <= act_equal;
       end
-      prev_alloc_q <= alloc;
-      prev_way_q   <= victim;
+      previous_alloc_q <= alloc;
+      previous_way_q   <= victim;
     end
   end
 
