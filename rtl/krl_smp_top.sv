@@ -63,16 +63,21 @@ module krl_smp_top
     output logic                pslverr_o
 );
 
-  if (Cfg.num_slots < 1 || Cfg.num_slots > 16 || (Cfg.num_slots & (Cfg.num_slots - 1)) != 0)
+  if (Cfg.num_slots < 1 || Cfg.num_slots > 2 ** SlotW
+      || (Cfg.num_slots & (Cfg.num_slots - 1)) != 0)
   begin : gen_bad_slots
-    $error("krl_smp_top: num_slots must be a power of two from 1 to 16");
+    $error("krl_smp_top: num_slots must be a power of two from 1 to %0d", 2 ** SlotW);
   end
   if (Cfg.num_lines % (NumBanks * Cfg.num_ways) != 0 || Cfg.num_lines > 2 ** LineW)
   begin : gen_bad_lines
-    $error("krl_smp_top: num_lines must be a multiple of 4 * num_ways, at most 128");
+    $error(
+        "krl_smp_top: num_lines must be a multiple of %0d * num_ways, at most %0d",
+        NumBanks,
+        2 ** LineW
+    );
   end
   if (Cfg.addr_w > SmpAddrMaxW || Cfg.addr_w <= LineBytesW) begin : gen_bad_addr
-    $error("krl_smp_top: addr_w must lie between 7 and 48");
+    $error("krl_smp_top: addr_w must lie between %0d and %0d", LineBytesW + 1, SmpAddrMaxW);
   end
 
   // Slots and events
