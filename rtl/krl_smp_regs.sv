@@ -428,7 +428,7 @@ module krl_smp_regs
 `ifndef SYNTHESIS
   logic slot_write;
 
-  assign slot_write = wr && (reg_select == SelSlotCtrl || reg_select == SelSlotBaseLo || reg_select == SelSlotBaseHi);
+  assign slot_write = wr && reg_select inside {SelSlotCtrl, SelSlotBaseLo, SelSlotBaseHi};
 
   ready_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
