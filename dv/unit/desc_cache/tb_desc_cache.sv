@@ -18,7 +18,7 @@ module tb_desc_cache;
 
   // Clock and reset
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -567,10 +567,7 @@ module tb_desc_cache;
   longint clocks;
   longint clock_limit = 1000000;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-  end
+  initial #1 rst_n = 1'b0;
 
   always @(negedge clk) begin
     clocks++;

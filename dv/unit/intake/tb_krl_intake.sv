@@ -82,7 +82,7 @@ module tb_krl_intake;
 
   // Ports
   logic                          clk;
-  logic                          rst_n;
+  logic                          rst_n = 1'b1;
   logic                          phase;
   logic                          hit_req_valid;
   logic                          hit_req_ready;

@@ -39,7 +39,7 @@ module tb_krl_lod_gate;
   localparam int unsigned RegCount8 = 'h040 + 4 * 8;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -973,7 +973,6 @@ module tb_krl_lod_gate;
     pwdata = '0;
     pstrb = '0;
     foreach (profile[g]) profile[g] = g % 4;
-    rst_n = 1'b1;
     #1 rst_n = 1'b0;
 
     // Queries offered in reset, then one in the first cycle after it

@@ -14,3 +14,10 @@ verilator --binary -Wno-WIDTH --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE
 }
 "$out/obj/Vtb_regs_header" +verilator+coverage+file+"$out/regs_header.dat" | tee "$out/run.log"
 grep -q "^PASSED" "$out/run.log"
+
+# Seeded runs start every flop at a random value
+for seed in ${SEEDS:-105}; do
+  "$out/obj/Vtb_regs_header" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/regs_header_seed$seed.dat" | tee "$out/run_seed$seed.log"
+  grep -q "^PASSED" "$out/run_seed$seed.log"
+done

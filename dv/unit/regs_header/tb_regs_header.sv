@@ -11,7 +11,7 @@ module tb_regs_header
   );
 
   logic                                                                       clk;
-  logic                                                                       rst_n;
+  logic                                                                       rst_n = 1'b1;
   logic                                                                       psel;
   logic                                                                       penable;
   logic                                                                       pwrite;

@@ -43,7 +43,7 @@ module tb_krl_rob
   } mode_e;
 
   logic                       clk;
-  logic                       rst_n;
+  logic                       rst_n = 1'b1;
   logic                       append_valid;
   logic         [   TagW-1:0] append_tag;
   logic         [  WarpW-1:0] append_warp;
