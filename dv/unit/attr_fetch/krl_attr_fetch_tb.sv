@@ -20,7 +20,7 @@ module krl_attr_fetch_tb;
   localparam int unsigned NumPhases = 6;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -482,6 +482,7 @@ module krl_attr_fetch_tb;
     ar_stalls = 0;
     max_queued_all = 0;
 
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -6,7 +6,7 @@ module krl_prims_tb;
   localparam int unsigned FifoCycles = 4000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic [NumRams-1:0] ram_done;
   int ram_errors[NumRams];
 
@@ -164,6 +164,7 @@ module krl_prims_tb;
     fifo_done = 1'b0;
     fifo_push_want = 1'b0;
     fifo_pop_want = 1'b0;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     wait (ram_done == '1 && fifo_done);

@@ -37,6 +37,15 @@ run() {
   grep -q '^PASS$' "$out/$name/sim.log"
 }
 
+# Every flop starts at a random value from the seed
+run_random() {
+  local name=$1 seed=$2
+  echo "== $name, random start, seed $seed"
+  "$out/$name/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/$name.seed$seed.dat" | tee "$out/$name/sim.seed$seed.log"
+  grep -q '^PASS$' "$out/$name/sim.seed$seed.log"
+}
+
 build prims krl_prims_tb "${rtl[@]}" "$here/krl_ram_check.sv" "$here/krl_prims_tb.sv"
 build prims_flops krl_prims_tb -DKRL_RAM_FORCE_FLOPS "${rtl[@]}" "$here/krl_ram_check.sv" \
   "$here/krl_prims_tb.sv"
@@ -50,4 +59,5 @@ run prims
 run prims_flops
 run attr_fetch
 run attr_fetch_flops
+run_random attr_fetch 101
 echo "all attribute fetch unit tests passed"

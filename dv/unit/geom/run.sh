@@ -55,6 +55,9 @@ for bench in $benches; do
   if [ "$bench" = base ]; then
     "$out/obj/Vtb_krl_geom" +verilator+coverage+file+"$out/base.dat" | tee "$out/run.log"
     grep -q '^PASS' "$out/run.log" || status=1
+    "$out/obj/Vtb_krl_geom" +verilator+rand+reset+2 +verilator+seed+101 \
+      +verilator+coverage+file+"$out/base_seed101.dat" | tee "$out/run_seed101.log"
+    grep -q '^PASS' "$out/run_seed101.log" || status=1
     continue
   fi
   "$out/features_$bench/Vtb_krl_geom_features" +verilator+coverage+file+"$out/features_$bench.dat" |

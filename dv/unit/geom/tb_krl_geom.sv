@@ -17,7 +17,7 @@ module tb_krl_geom;
   localparam real LogScale = $pow(2.0, LogFrac);
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic phase_q;
   longint unsigned cycle = 0;
   int errors = 0;
@@ -261,7 +261,8 @@ module tb_krl_geom;
   logic [1:0][31:0] sop2_a, sop2_b;
   logic [ 1:0] sop2_neg;
   logic [31:0] sop2_res;
-  logic [3:0][31:0] sop4p_a, sop4p_b;
+  // b starts at 1.0, because the unit checks it for a power of two from the first clock
+  logic [3:0][31:0] sop4p_a, sop4p_b = {4{32'h3f80_0000}};
   logic [ 3:0] sop4p_neg;
   logic [31:0] sop4p_res;
   logic [31:0] mul_a, mul_b;
@@ -842,6 +843,7 @@ module tb_krl_geom;
 
   initial begin
     void'($urandom(Seed));
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     // Reset in mid-traffic drops every hit in flight, and traffic resumes at once.
