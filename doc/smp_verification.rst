@@ -321,21 +321,21 @@ level, and the axis keeps only its direction. Such probes are counted apart
 Exclusions
 ----------
 
-Three rows of ``dv/coverage_exclusions.tsv`` are the sampler's. The package
+Two rows of ``dv/coverage_exclusions.tsv`` are the sampler's. The package
 ``krl_smp_pkg`` holds types, constants and functions, and Verilator places no
 line or branch points in package functions, so the file has no data. The
 function ``beat_byte`` of ``krl_smp_fill`` builds the texel map of the bank
-writes at elaboration and never runs in simulation, so its lines and the
-two arms of its conditional are not counted.
+writes at elaboration and never runs in simulation, so its lines are not
+counted.
 
 Results
 -------
 
 With ``make coverage`` over the sampler's unit testbenches and top-level
-tests, after the exclusions, 99.6% of 953 lines and 99.3% of 955 branches
+tests, after the exclusions, 99.6% of 956 lines and 99.3% of 959 branches
 were covered, every file passes, and all 56 cover points were hit, each of
 them by the top-level tests alone. Over both blocks the same run counts
-1,942 lines (99.8%), 1,913 branches (99.3%) and 191 cover points, all hit.
+1,945 lines (99.8%), 1,917 branches (99.3%) and 191 cover points, all hit.
 
 .. table:: Sampler files (``make coverage``)
 
@@ -353,8 +353,9 @@ them by the top-level tests alone. Over both blocks the same run counts
    ``rtl/krl_smp_fill.sv``        30     100.0   31        100.0
    ``rtl/krl_smp_data.sv``        62     100.0   67        100.0
    ``rtl/krl_smp_decode.sv``      7      100.0   6         100.0
+   ``rtl/krl_smp_blend.sv``       8      100.0   8         100.0
    ``rtl/krl_smp_round.sv``       32     100.0   22        100.0
-   ``rtl/krl_smp_filter.sv``      39     100.0   39        100.0
+   ``rtl/krl_smp_filter.sv``      34     100.0   35        100.0
    ``rtl/krl_smp_top.sv``         2      100.0   2         100.0
    =============================  =====  ======  ========  ========
 

@@ -212,10 +212,11 @@ awk -F '\t' -v goal="$goal" -v out="$out" -v shipped="$shipped" '
       if (cover[point] == 0) { print "cover point never hit: " point; never++ }
     }
     printf "cover points: %d, %d never hit\n", points, never
-    for (i = 1; i <= rules; i++) if (!used[i]) print "coverage: exclusion matched nothing: " rule_text[i]
+    stale = 0
+    for (i = 1; i <= rules; i++) if (!used[i]) { print "coverage: exclusion matched nothing: " rule_text[i]; stale++ }
     for (item in uncovered) print item > (out "/uncovered.txt")
 
-    if (bad || failed || never) exit 1
+    if (bad || failed || never || stale) exit 1
   }
 ' "$exclusions" "$out/merged_points.tsv" | tee -a "$out/report.txt"
 status=${PIPESTATUS[0]}
