@@ -110,8 +110,8 @@ in the ID width. The write channels are not present.
    "``pstrb_i``", "in", "4", "Write byte strobes"
    "``pprot_i``", "in", "3", "Protection type (ignored)"
    "``pready_o``", "out", "1", "Ready"
-   "``prdata_o``", "out", "32", "Read data (zero outside a read access)"
-   "``pslverr_o``", "out", "1", "Slave error (low outside an access)"
+   "``prdata_o``", "out", "32", "Read data (zero except in the access phase of a read)"
+   "``pslverr_o``", "out", "1", "Slave error (low except in the access phase of a transfer)"
 
 The request and response structs are type parameters of ``krl_top``
 (``hit_req_t``, ``hit_rsp_t``, ``query_req_t``, ``query_rsp_t``). Their default
@@ -241,10 +241,10 @@ words 0 to 7 in ``RDATA[32j+31:32j]`` and beat 1 carries words 8 to 15.
    "6, 7, 8", "Octahedral vertex normals n0, n1, n2: bits 15:0 x and bits 31:16 y, snorm16"
    "9 to 15", "Reserved, ignored"
 
-Texture descriptors are 32 bytes at ``DESC_BASE + tex_id × 32`` and read as a
-single beat. Word 0 holds ``width − 1`` in bits 15:0 and ``height − 1`` in bits
-31:16, so a texture can be 1 to 65536 texels wide and high. Words 1 to 7 are
-ignored.
+Texture descriptors are 32 bytes at ``DESC_BASE`` + tex_id × 32, modulo 2^48,
+and read as a single beat. Word 0 holds ``width − 1`` in bits 15:0 and
+``height − 1`` in bits 31:16, so a texture can be 1 to 65536 texels wide and
+high. Words 1 to 7 are ignored.
 
 Hit results
 ===========
@@ -265,7 +265,7 @@ order and returns exactly once with its error status.
 Let L be log2, with L(0) = −∞. From the request and the record we form
 
 * the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding,
-  with a result below 2^-126 flushed to a zero of the same sign),
+  with a rounded result below 2^-126 flushed to a zero of the same sign),
 * e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so \|c\| is twice the world area,
 * cc = c·c, cd = c·d and dd = d·d, so \|n·d\| = \|cd\| / sqrt(cc·dd). These are
   FP32 values, so a world area whose cc falls below the FP32 normal range
@@ -343,7 +343,8 @@ cone focuses at R/2).
 
 ``gamma_out`` must be within 2^-16 × (\|γ\| + 2·\|w_hit\|·K) + 2^-126 of the
 float64 value, where K = (\|n̂1 − n̂0\|·\|q1\| + \|n̂2 − n̂0\|·\|q2\|) / D bounds the
-cancellation in N. Equal normals must give ``gamma_out`` = γ exactly.
+cancellation in N. Equal normals must give ``gamma_out`` = γ exactly, bit for
+bit after flushing, so a zero keeps its sign.
 
 The sign of κ is not fixed close to the threshold of the side test. Where
 \|(n̂0 + n̂1 + n̂2)·d\| ≤ 3·2^-16·\|d\|, ``gamma_out`` may instead be within
@@ -370,9 +371,9 @@ B2 = (d·e2)(e1·e1) − (d·e1)(e1·e2), the direction is
 When the projected direction or its image is zero (the ray meets the triangle
 straight on, or the UV map is degenerate), the axis is (1.0, 0). For a
 texture that is not square, a sampler scales the direction by W and H. Each
-component must be within 2^-10 of the float64 value wherever \|d projected\| is
-at least 2^-10·\|d\|, and the vector must have unit length within 2^-10
-everywhere.
+component must be within 2^-10 of the exact value wherever \|d projected\| is
+at least 2^-10·\|d\| and a float64 evaluation is within 2^-12 of it, and the
+vector must have unit length within 2^-10 everywhere.
 
 On ``KrlStWorldDegen`` and ``KrlStUvDegen`` the footprint has no shape, so
 ``lod_minor`` equals ``lod`` and the axis is (1.0, 0). In builds without the
@@ -386,7 +387,8 @@ The reference is the formula above evaluated in float64 from the flushed FP32
 inputs. Inside the accuracy range (\|w_hit\| from 2^-20 to 2^10, \|n·d\| at least
 2^-10, world and UV areas from 2^-30 to 2^20, and λ not clamped) the returned
 ``lod`` must be within 1/64 of clamp(x) on at least 99.99% of random hits and
-within 1/16 on every hit. ``w_out`` is within one FP32 ulp of the float64
+within 1/16 on every hit. ``lod_minor`` is held to the same bounds against
+clamp(x + max(nd, −4)). ``w_out`` is within one FP32 ulp of the float64
 w + γ·t, and a result in the denormal range is flushed to zero. ``gamma_out``
 is exact wherever the curvature term does not apply, and is otherwise held to
 the bound given under Outgoing cone.
@@ -409,7 +411,7 @@ Ordering and shared resources
    "One ordering domain", "Responses leave in the order the hits were accepted."
    "Different ordering domains", "Order is free."
    "One tag", "Not visible at the ports. A tag is reused only after its response has entered the reorder buffer's output queue."
-   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them. A failed fill is not kept. The hits waiting on it get ``KrlStErrDesc``, and a later lookup of the texture starts a new fill."
+   "One texture ID", "Lookups to a texture whose fill is pending wait for that fill and share it. Hits of one texture see the same descriptor unless an invalidate or base write comes between them. A failed fill is not kept. The hits waiting on it get ``KrlStErrDesc``, and a hit of the texture accepted in the cycle before the handshake of the failing R beat, or later, starts a new fill."
    "One descriptor cache entry", "An entry is never refilled while any hit is waiting on it or will still read it."
    "One attribute AXI ID", "ID = tag mod 16. Reads of one ID return in order, as AXI requires. Different IDs may return in any order, with beats interleaved."
    "One register", "APB accesses are serial. A register write takes effect for every hit accepted after the write completes. Hits accepted earlier may see the old or the new value."
@@ -429,7 +431,7 @@ non-cacheable), ``ARPROT`` is 0 and ``ARQOS`` is 0.
    :widths: 20, 40, 40
 
    "``ARID``", "tag mod 16 (4 bits)", "cache entry index (6 bits)"
-   "``ARADDR``", "record address, 64-byte aligned", "``DESC_BASE`` + tex_id × 32"
+   "``ARADDR``", "record address, 64-byte aligned", "``DESC_BASE`` + tex_id × 32, modulo 2^48"
    "``ARLEN``, ``ARSIZE``", "1, 5 (two 32-byte beats)", "0, 5 (one 32-byte beat)"
    "``ARBURST``", "INCR", "INCR"
    "Outstanding", "up to 128 (one per tag)", "up to 64 (one per entry)"
@@ -463,7 +465,7 @@ not listed read as zero.
    "0x024", "DESC_BASE_HI", "RW", "15:0", "0", "Descriptor table address bits 47:32"
    "0x028", "INVALIDATE", "WO", "31, 15:0", "", "Bit 31 invalidates every entry, otherwise bits 15:0 name the texture. Unstrobed bytes are taken as zero."
    "0x030", "STATUS", "RW1C", "8:0", "0", "Sticky bit k is set by every count of kind k. Writing 1 in a strobed byte clears the bit, but a count of kind k in the cycle the write completes leaves bit k set."
-   "0x040 + 4k (k = 0 to 8)", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write clears it, and the clear wins over a count in the same cycle."
+   "0x040 + 4k (k = 0 to 8)", "COUNT_k", "RW", "31:0", "0", "Saturating count of kind k. Any write, whatever its strobes, clears it, and the clear wins over a count in the same cycle."
 
 .. csv-table:: Kinds counted by STATUS and COUNT_k
    :header: "k", "Kind"
@@ -486,7 +488,9 @@ before the response is valid at the hit response port. For example, with
 ``hit_rsp_ready_i`` held low, a hit with a NaN input sets ``STATUS`` bit 0 and
 ``COUNT_0`` reads 1 while its response is still held in the block. Once a
 response has been transferred, its kind is therefore already in ``STATUS`` and
-``COUNT_k``. A query is counted in the cycle its answer is valid.
+``COUNT_k``. A query is counted in the cycle its answer is valid. A read sees a
+count when its access phase is in a cycle after the one in which the count is
+made.
 
 A write to ``DESC_BASE_LO`` or ``DESC_BASE_HI`` marks every cached descriptor
 stale, so software changes the 48-bit base with two writes and the cache
@@ -532,7 +536,8 @@ width = \|w + γ·t\| with one FP32 rounding, and level L passes when
    e_L × \|b\| < width (strictly), for L < n.
 
 The answer is the highest passing level, or level 0 when none passes. A tie
-fails, so ties go to the finer level. Because the set of passing levels only
+fails, so ties go to the finer level. A width that rounds to infinity passes
+every level whose e_L × \|b\| is finite. Because the set of passing levels only
 grows with the width, the level never decreases as the width grows, even for a
 table that is not sorted.
 
@@ -559,7 +564,7 @@ every width, because the budget case comes before the level rows.
 
    "NaN in ``w``, ``gamma`` or ``t``", "level 0, status 2"
    "Infinity in ``w``, ``gamma`` or ``t``", "level 0, status 3"
-   "width = 0, including a width below 2^-126, which is flushed", "level 0"
+   "width = 0, including a rounded width below 2^-126, which is flushed to zero", "level 0"
    "n = 0", "level 0"
    "b infinite or NaN", "level 0, whatever the level errors"
 
@@ -603,5 +608,6 @@ Latency
 With the descriptor cached, the hit at the head of its warp and the texture
 unit ready, the response handshake comes at most 40 cycles plus the read
 latency after the hit is accepted. The read latency is counted from the
-hit's AR handshake to its RLAST handshake. For example, a hit whose read
+cycle after the hit is accepted to its RLAST handshake, so cycles in which
+``ARREADY`` is held low count as read latency. For example, a hit whose read
 takes 120 cycles returns at most 160 cycles after acceptance.
