@@ -343,10 +343,13 @@ exactly 0x3F800000, and no result is subnormal.
 Caching, sharing and errors
 ===========================
 
-The sampler caches 64-byte lines. A line is cached under its address and its
-texel size s, because the data banks split a line by texel parity and where
-that puts a byte depends on s. A lookup of a line that has been requested but
-not yet filled is a hit, and the quad waits in the quad queue for the fill.
+The sampler caches 64-byte lines. A line is cached under its address, its
+texel size s and its tag bank, which is the parity (tile x mod 2, tile y mod 2)
+of its tile in its level, and a copy is never fetched again while a quad waits
+for it. The texel size is part of the key because the data banks split a line
+by texel parity and where that puts a byte depends on s. A lookup of a line
+that has been requested but not yet filled is a hit, and the quad waits in the
+quad queue for the fill.
 A quad that cannot allocate a line, because every way of the set is held by
 queued quads, waits with every quad behind it until a way is released. Reads
 keep being issued for the quads ahead of it, so progress only needs AXI read
@@ -361,8 +364,8 @@ holds the bytes that were read, so no sample sees corrupted data.
    :widths: 35, 65
 
    "Quads of different samples read one line", "Each reads the same cached data. Whether the second finds the line present, pending or evicted and refetched is timing, and its result is the same."
-   "Invalidate (CTRL bit 0)", "Every cached line, present or pending, becomes stale at once and never hits again. A stale line is freed when the last queued quad that uses it has read it. A sample accepted in the cycle in which the invalidate write completes, or later, reads only lines requested after that cycle. A sample accepted earlier may read old or new data, line by line."
-   "Fetch error on a line", "Every queued quad that uses the line gets the error, so each of their samples returns ``KrlSmpStFetch`` with zero channels. A quad that looks the line up after the error beat has been accepted may either share the failed line (and get the error) or read the line again from memory. A line is never fetched again while a quad still waits for it."
+   "Invalidate (CTRL bit 0)", "Every cached line, present or pending, becomes stale at once and never hits again. A stale line is freed when the last queued quad that uses it has read it. A sample accepted in the cycle in which the invalidate write completes, or later, reads only lines requested after that cycle. A sample accepted earlier may read old or new data, each quad's read of a line on its own."
+   "Fetch error on a line", "Every queued quad that uses the line gets the error, so each of their samples returns ``KrlSmpStFetch`` with zero channels. A quad that looks the line up after the error beat has been accepted may either share the failed line (and get the error) or read the line again from memory."
    "Slot write", "A sample accepted in the cycle in which the write completes uses the slot's old fields, and one accepted later uses the new fields. The base spans two registers, so a slot should be disabled while its base is rewritten."
    "Fetch error and a zero weight", "A texel whose weight is zero is still read, so an error on its line is reported."
 
@@ -395,9 +398,10 @@ error. ``pprot_i`` is ignored. Bits not listed read as zero.
    "0x104 + 16k", "SLOT_k_BASE_LO", "RW", "31:6", "0", "Slot k base address bits 31:6"
    "0x108 + 16k", "SLOT_k_BASE_HI", "RW", "15:0", "0", "Slot k base address bits 47:32 (bits at and above ``addr_w`` read zero)"
 
-The counters saturate at 2^32 − 1. Any write clears a counter, and the clear
-wins over a count in the same cycle. A slot register of a slot at or above
-``num_slots`` is unmapped.
+The counters saturate at 2^32 − 1. A sample's counts are all made before its
+response is valid. Any write clears a counter, and the clear wins over a count
+in the same cycle. A slot register of a slot at or above ``num_slots`` is
+unmapped.
 
 .. csv-table:: SLOT_k_CTRL fields
    :header: "Bits", "Field", "Values"
@@ -426,5 +430,5 @@ Performance
 
    "Quads", "One per clock, with AXI read latency uniform over 50 to 200 cycles and 90% or more of line lookups hitting"
    "Samples", "One per clock bilinear, one every two clocks trilinear, one every 2N clocks with N trilinear probes, at the quad rate"
-   "Latency", "40 cycles or less from request to response for an isotropic sample whose lines are all cached, with ``rsp_ready_i`` high"
+   "Latency", "40 cycles or less from the request handshake to the response handshake for an isotropic sample whose lines are all cached, with ``rsp_ready_i`` high"
    "Clock", "400 MHz on ASAP7"
