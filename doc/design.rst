@@ -133,25 +133,61 @@ can accept a hit with it at once. If no hit takes it, it becomes the
 pre-picked tag without a pass through the bitmap. Per tag we keep allocated,
 position done, record done, descriptor done and dispatched bits, plus the
 error flags. A tag is ready when the first four are set and the fifth is not.
-The dispatcher picks on odd cycles and issues on even ones. Ready warp heads
-go first and oldest first, by the cycle in which each became a ready head, and
-only when no head is ready does a second rotating pointer pick any ready tag.
-The record-done event feeds the pick directly, because it is normally the last
-of the three, so a tag whose RLAST arrives while the dispatcher is idle leaves
-one or two cycles later.
+The record-done event feeds the pick directly, because it is normally the
+last of the three, so a tag whose RLAST arrives while the dispatcher is idle
+leaves one or two cycles later.
 
-The age order is kept by a queue of head tags, one entry per warp list,
-since a list has at most one head and a ready head stays ready until it is dispatched.
-Each cycle the two new ready heads with the lowest and highest tag enter the
+The dispatcher picks on odd cycles and issues on even ones, one tag every two
+clocks. Ready warp heads go before other ready tags, and we sort them into two
+classes. A tag whose descriptor resolve comes in the same cycle as its last
+other event, or after it, is in the fill class, because one fill can resolve
+many waiting tags at once. Every other ready head is a prompt head. A prompt
+head is made ready by an RLAST or a position result, or becomes a head when a
+retire promotes it, so at most three appear in a cycle. A hit whose descriptor
+hits at lookup is always a prompt head, because the cache answers three cycles
+after acceptance and the position phase takes at least 26. So is a hit that
+fails screening and needs no lookup. Each odd cycle picks the first of these
+that exists:
+
+#. a fill head, when one has waited while ``FillShare`` (4) prompt heads were
+   picked in a row;
+#. the oldest prompt head;
+#. a fill head, round-robin by tag from the one after the last fill head picked;
+#. any ready tag, round-robin by tag from a second pointer.
+
+The share keeps a steady stream of prompt heads from starving the fill class,
+and it costs a prompt head at most one pick in five. For example, a fill may
+release the heads of warps 0 to 30 together, which takes 62 cycles to
+dispatch. If warp 31 gets the RLAST of a hit whose descriptor was cached a few
+cycles later, that head takes the next pick, ahead of every fill head still
+waiting.
+
+The prompt heads keep their age order, by the cycle in which each became a
+ready head, in a queue with one entry per warp list. This is enough because a
+list has at most one head and a ready head stays ready until it is dispatched.
+Each cycle the two new prompt heads with the lowest and highest tag enter the
 queue, and the pick takes the queue's front. When the queue is empty the pick
-takes the lowest new head directly, so an idle dispatcher loses no cycle to
-the queue. An RLAST, a position result and a retire that promotes the next
-tag of a warp each make at most one new ready head, but a descriptor fill can
-resolve many at once. Those that do not fit wait a cycle or more, and newer
-heads with a lower or higher tag can enter ahead of them. For example, if a
-fill makes tags 3, 9, 14 and 20 ready heads together, 3 and 20 enter first,
-and if tag 1 becomes a ready head in the next cycle, 1 and 14 enter then,
-ahead of 9.
+takes the lowest new prompt head directly, so an idle dispatcher loses no cycle
+to the queue. Three new prompt heads appear together only when an RLAST, a
+position result and a promotion meet in one cycle. The middle one then waits a
+cycle, and a newer head with a lower or higher tag can enter ahead of it. For
+example, if tags 3, 9 and 14 become prompt heads together, 3 and 14 enter
+first, and if tag 1 becomes one in the next cycle, 1 and 9 enter then, in that
+order. Fill heads keep no age order.
+
+A tag that is not a head is picked only when no head is ready. It leaves within
+its class's bound once the tags ahead of it in its warp retire and it becomes
+the head. The RTL asserts the following waits of a ready head, counted in
+cycles from the first cycle it is a ready head to its dispatch, with H the
+number of warps (32) and T the number of tags (128). The formal proof gives
+tighter figures at its small sizes.
+
+.. csv-table:: Wait bounds of ready heads
+   :header: "Class", "Bound (cycles)", "Default build"
+   :widths: 20, 50, 30
+
+   "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
+   "Fill head", "10T + 2", "1,282"
 
 At dispatch the cone table row, the record and the descriptor are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd

@@ -1,22 +1,26 @@
 // Ready-tag pick for dispatch
 //
 // On odd cycles we pick one ready tag and register it, and issue it on the
-// following even cycle. Ready warp heads go oldest first: every cycle up to two
-// new ready heads (lowest and highest index) enter a queue, and the pick takes
-// the queue's front, or a new head directly when the queue is empty. With no
-// ready head we take any ready tag from a rotating pointer.
+// following even cycle. Ready warp heads go first, and among them the heads that
+// a descriptor fill made ready (fill heads) wait behind the others, which go
+// oldest first through a queue that takes up to two new heads a cycle. Fill
+// heads go round-robin, and one gets the pick after FillShare picks of other
+// heads in a row. With no ready head we take any ready tag from a rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
+    parameter int unsigned FillShare = 4,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1,
-    localparam int unsigned CountW = $clog2(MaxHeads + 1)
+    localparam int unsigned CountW = $clog2(MaxHeads + 1),
+    localparam int unsigned ShareW = $clog2(FillShare + 1)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               phase_i,
     input  logic [NumTags-1:0] ready_i,
     input  logic [NumTags-1:0] head_i,
+    input  logic [NumTags-1:0] fill_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o
 );
@@ -24,6 +28,7 @@ module krl_dispatch #(
   localparam logic [SlotW-1:0] LastSlot = SlotW'(MaxHeads - 1);
 
   logic [NumTags-1:0] head_ready;
+  logic [NumTags-1:0] fill_heads;
   logic [NumTags-1:0] seen_q;
   logic [NumTags-1:0] new_heads;
   logic               first_found;
@@ -43,6 +48,7 @@ module krl_dispatch #(
   logic               pick_queue;
   logic               pick_new;
   logic               pick_any;
+  logic               pick_fill;
   logic               pop;
   logic               push_first;
   logic               push_second;
@@ -53,16 +59,22 @@ module krl_dispatch #(
   logic [   TagW-1:0] any_ptr_q;
   logic               any_found;
   logic [   TagW-1:0] any_tag;
+  logic [   TagW-1:0] fill_ptr_q;
+  logic               fill_found;
+  logic [   TagW-1:0] fill_tag;
+  logic [ ShareW-1:0] share_q;
+  logic               fill_due;
   logic               pick_valid_d;
   logic [   TagW-1:0] pick_tag_d;
   logic               pick_valid_q;
   logic [   TagW-1:0] pick_tag_q;
 
-  // New ready heads
+  // New ready heads outside the fill class
   // A tag counts as seen once it is queued or picked, and stays seen while it
   // is ready. A ready tag only stops being ready when it is dispatched.
   assign head_ready = ready_i & head_i;
-  assign new_heads  = head_ready & ~seen_q;
+  assign fill_heads = head_ready & fill_i;
+  assign new_heads  = head_ready & ~fill_i & ~seen_q;
 
   krl_lowest_set #(
       .Width(NumTags)
@@ -83,7 +95,16 @@ module krl_dispatch #(
 
   assign second_found = last_found && last_tag != first_tag;
 
-  // Any ready tag
+  // Fill heads and any ready tag, each from its own rotating pointer
+  krl_rr_pick #(
+      .Width(NumTags)
+  ) u_fill_pick (
+      .req_i  (fill_heads),
+      .ptr_i  (fill_ptr_q),
+      .found_o(fill_found),
+      .index_o(fill_tag)
+  );
+
   krl_rr_pick #(
       .Width(NumTags)
   ) u_any_pick (
@@ -94,16 +115,19 @@ module krl_dispatch #(
   );
 
   // Pick on odd cycles, issue on even ones
+  // A fill pick counts as a rotating pick, so pick_any covers both pointers.
   assign pick_phase  = phase_i;
   assign queue_empty = count_q == '0;
-  assign pick_queue  = pick_phase && !queue_empty;
-  assign pick_new    = pick_phase && queue_empty && first_found;
-  assign pick_any    = pick_phase && queue_empty && !first_found && any_found;
+  assign fill_due    = share_q == ShareW'(FillShare);
+  assign pick_fill   = pick_phase && fill_found && (fill_due || (queue_empty && !first_found));
+  assign pick_queue  = pick_phase && !queue_empty && !pick_fill;
+  assign pick_new    = pick_phase && queue_empty && first_found && !pick_fill;
+  assign pick_any    = pick_fill || (pick_phase && queue_empty && !first_found && any_found);
   assign pop         = pick_queue;
 
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
-    pick_tag_d   = any_tag;
+    pick_tag_d   = pick_fill ? fill_tag : any_tag;
     if (pick_queue) begin
       pick_tag_d = queue_q[read_slot_q];
     end else if (pick_new) begin
@@ -159,19 +183,30 @@ module krl_dispatch #(
     end
   end
 
-  // Pick register
+  // Pick register, pointers and fill share
+  // The share count only runs while a fill head waits, so a fill head that
+  // arrives after a quiet spell never gets ahead of a waiting head at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_tag_q   <= '0;
       any_ptr_q    <= '0;
+      fill_ptr_q   <= '0;
+      share_q      <= '0;
     end else begin
       pick_valid_q <= pick_valid_d;
       if (pick_valid_d) begin
         pick_tag_q <= pick_tag_d;
       end
-      if (pick_any) begin
+      if (pick_fill) begin
+        fill_ptr_q <= fill_tag + TagW'(1);
+      end else if (pick_any) begin
         any_ptr_q <= any_tag + TagW'(1);
+      end
+      if (!fill_found || pick_fill) begin
+        share_q <= '0;
+      end else if (pick_queue || pick_new) begin
+        share_q <= share_q + ShareW'(1);
       end
     end
   end
@@ -237,6 +272,14 @@ module krl_dispatch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (push_vec & queued_q) == '0);
   queue_heads_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & ~head_ready) == '0);
+  queue_no_fill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & fill_i) == '0);
+  fill_behind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_fill && (!queue_empty || first_found) |-> fill_due);
+  fill_share_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_phase && fill_found && fill_due |-> pick_fill);
   queue_front_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !queue_empty |-> queued_q[queue_q[read_slot_q]]);
@@ -246,10 +289,14 @@ module krl_dispatch #(
 
   // Cycles each tag has waited as a ready head
   // A head left behind in the new-head set can be overtaken by newer heads,
-  // so we allow half as many picks again as there are other heads. The formal
-  // harness proves the tighter two cycles per head for up to four heads.
+  // so we allow half as many picks again as there are other heads, and one
+  // fill pick per FillShare head picks. A fill head can see every other tag
+  // picked ahead of it, each after at most FillShare other picks. The formal
+  // harness proves tighter bounds at its small sizes.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
-  localparam int unsigned HeadWaitW = $clog2(HeadWaitMax + 2);
+  localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
+  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags + 2;
+  localparam int unsigned HeadWaitW = $clog2(FillWaitMax + 2);
 
   logic [HeadWaitW-1:0] wait_q[NumTags];
 
@@ -259,19 +306,22 @@ module krl_dispatch #(
         wait_q[t] <= '0;
       end else if (!head_ready[t] || disp_vec[t]) begin
         wait_q[t] <= '0;
-      end else if (32'(wait_q[t]) <= HeadWaitMax) begin
+      end else if (32'(wait_q[t]) <= FillWaitMax) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end
     end
 
     head_wait_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[t]) <= HeadWaitMax);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !fill_i[t] |-> 32'(wait_q[t]) <= PromptWaitMax);
+    fill_wait_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[t]) <= FillWaitMax);
   end
 
   // Oldest first, except for heads overtaken in the new-head set
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
-      older_heads[t] = head_ready[t] && !passed_q[t] && wait_q[t] > wait_q[pick_tag_d];
+      older_heads[t] = head_ready[t] && !fill_i[t] && !passed_q[t] && wait_q[t] > wait_q[pick_tag_d];
     end
   end
 

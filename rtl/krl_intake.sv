@@ -106,6 +106,7 @@ module krl_intake
   logic        [NumTags-1:0] dispatched_q;
   logic        [NumTags-1:0] fetch_err_q;
   logic        [NumTags-1:0] desc_err_q;
+  logic        [NumTags-1:0] fill_released_q;
   logic        [NumTags-1:0] ready;
 
   logic        [  ConeW-1:0] cone_rd;
@@ -249,6 +250,18 @@ module krl_intake
   // three, and taking it here saves a cycle from RLAST to dispatch.
   assign ready = allocated_q & pos_done_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
 
+  // Fill class
+  // A descriptor resolve that comes with or after the position result and the
+  // record can release many tags at once, so those tags wait behind other heads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_released_q <= '0;
+    end else begin
+      fill_released_q <= (fill_released_q & ~clear_vec)
+          | (desc_resolved_i & (pos_done_q | pos_vec) & (rec_done_q | attr_vec));
+    end
+  end
+
   // Dispatch pick
   krl_dispatch #(
       .NumTags (NumTags),
@@ -259,6 +272,7 @@ module krl_intake
       .phase_i     (phase_i),
       .ready_i     (ready),
       .head_i      (warp_head_i),
+      .fill_i      (fill_released_q),
       .disp_valid_o(disp_valid_o),
       .disp_tag_o  (disp_tag_o)
   );

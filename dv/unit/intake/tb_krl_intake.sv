@@ -3,7 +3,7 @@
 // We model the traversal unit, the fetch unit, the descriptor cache, the
 // position phase and the reorder buffer around the intake, and check every
 // output against our own model of the intake rules: screening, allocation,
-// the ready rule and the dispatch pick from its queue of ready warp heads.
+// the ready rule and the dispatch pick with its two classes of ready warp heads.
 module tb_krl_intake;
   import krl_pkg::*;
 
@@ -18,6 +18,10 @@ module tb_krl_intake;
   localparam int PosDelay = 2;
   localparam int OutputDelay = 4;
   localparam int ConeW = $bits(krl_cone_entry_t);
+  localparam int FillShare = 4;
+  localparam int BurstHeads = 31;
+  localparam int BurstFillCycle = 150;
+  localparam int BurstRecordLag = 6;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
   localparam logic [30:0] MagMinNormal = 31'h0080_0000;
@@ -52,6 +56,7 @@ module tb_krl_intake;
     int              rec_cyc;
     bit              rec_by_attr;
     int              desc_cyc;
+    bit              fill;
     int              ready_cyc;
     int              ready_disp_count;
     int              head_disp_count;
@@ -192,6 +197,11 @@ module tb_krl_intake;
   int         head_queue         [                 $];
   tag_vec_t   head_seen;
   int         any_ptr;
+  int         fill_ptr;
+  int         share;
+  int         burst_sent;
+  int         burst_tag;
+  int         burst_left;
   bit         exp_disp_valid;
   int         exp_disp_tag;
   bit         exp_info_valid;
@@ -335,6 +345,7 @@ module tb_krl_intake;
     entry.rec_cyc = Never;
     entry.rec_by_attr = 1'b0;
     entry.desc_cyc = Never;
+    entry.fill = 1'b0;
     entry.ready_cyc = Never;
     entry.ready_disp_count = 0;
     entry.head_disp_count = Never;
@@ -361,6 +372,11 @@ module tb_krl_intake;
     head_queue.delete();
     head_seen = '0;
     any_ptr = 0;
+    fill_ptr = 0;
+    share = 0;
+    burst_sent = 0;
+    burst_tag = Never;
+    burst_left = Never;
     exp_disp_valid = 1'b0;
     exp_info_valid = 1'b0;
     rob_ptr = 0;
@@ -371,8 +387,14 @@ module tb_krl_intake;
   // Inputs in reset. A request waits through the first cycle after reset,
   // where ready is still low, and must be taken later.
   task automatic drive_reset();
+    krl_hit_req_t req;
+    req = draw_request();
+    if (cfg.name == "fill burst") begin
+      req.warp   = '0;
+      burst_sent = 1;
+    end
     hit_req_valid <= 1'b1;
-    hit_req <= draw_request();
+    hit_req <= req;
     lookup_ready <= 1'b1;
     attr_done_valid <= 1'b0;
     desc_resolved <= '0;
@@ -439,6 +461,9 @@ module tb_krl_intake;
         exp_attr.push_back(entry);
         desc_pending.push_back('{t, cyc + draw(cfg.desc_min, cfg.desc_max), 1'b0});
         desc_pending[$].err = draw(0, 99) < cfg.desc_err_pct;
+        if (cfg.name == "fill burst" && hit_req.warp != WarpW'(BurstHeads)) begin
+          desc_pending[$].due = cyc - test_cyc + BurstFillCycle;
+        end
       end
     end else if (lookup_valid) begin
       fail("lookup without accept");
@@ -461,6 +486,10 @@ module tb_krl_intake;
         end
         fetch_pending.push_back('{entry.tag, cyc + draw(cfg.fetch_min, cfg.fetch_max), 1'b0});
         fetch_pending[$].err = draw(0, 99) < cfg.fetch_err_pct;
+        if (cfg.name == "fill burst" && entry.warp == WarpW'(BurstHeads)) begin
+          fetch_pending[$].due = cyc - test_cyc + BurstFillCycle + BurstRecordLag;
+          burst_tag = entry.tag;
+        end
       end
     end
 
@@ -526,6 +555,13 @@ module tb_krl_intake;
       tm[t].cone = pos_done;
     end
 
+    // A resolve that comes with or after the other two events puts the tag in the fill class
+    for (int i = 0; i < NumTags; i++) begin
+      if (desc_resolved[i]) begin
+        tm[i].fill = is_done(tm[i].pos_cyc, cyc) && is_done(tm[i].rec_cyc, cyc);
+      end
+    end
+
     // Dispatch
     if (disp_valid != exp_disp_valid || (disp_valid && disp_tag != TagW'(exp_disp_tag))) begin
       fail($sformatf(
@@ -544,6 +580,9 @@ module tb_krl_intake;
       tm[t].disp_cyc   = cyc;
       dispatches_total++;
       disp_count++;
+      if (cfg.name == "fill burst" && t == burst_tag) begin
+        check_burst_head(t);
+      end
     end
 
     // Dispatch info and cone row
@@ -571,31 +610,38 @@ module tb_krl_intake;
   endfunction
 
   // Pick model, every cycle
-  // Ready heads queue in the order they became ready heads. Of those that
-  // appear in one cycle, or are still waiting to enter, the lowest and highest
-  // tags enter each cycle. Odd cycles pick the queue front, else the lowest
-  // new head, which then leaves only the highest to enter, else any ready tag
-  // round-robin.
+  // Ready heads outside the fill class queue in the order they became ready
+  // heads. Of those that appear in one cycle, or are still waiting to enter,
+  // the lowest and highest tags enter each cycle. Fill heads wait round-robin
+  // until no other head is waiting, or until FillShare other heads were picked
+  // in a row while one waited. Odd cycles pick a fill head on its turn, else
+  // the queue front, else the lowest new head, which then leaves only the
+  // highest to enter, else any ready tag round-robin.
   task automatic model_pick();
     bit [NumTags-1:0] ready;
     bit [NumTags-1:0] heads;
+    bit [NumTags-1:0] fill_heads;
     bit [NumTags-1:0] fresh;
     int new_tags[$];
     int pick;
     int count;
+    bit fill_pick;
     ready = '0;
+    fill_heads = '0;
     count = 0;
     for (int t = 0; t < NumTags; t++) begin
       ready[t] = pickable(t, cyc);
       if (ready[t]) count++;
+      fill_heads[t] = ready[t] && warp_head[t] && tm[t].fill;
     end
     heads = ready & warp_head;
-    fresh = heads & ~head_seen;
+    fresh = heads & ~fill_heads & ~head_seen;
     for (int t = 0; t < NumTags; t++) begin
       if (fresh[t]) new_tags.push_back(t);
     end
 
     pick = Never;
+    fill_pick = 1'b0;
     if (phase) begin
       for (int t = 0; t < NumTags; t++) begin
         if (ready[t] && tm[t].ready_cyc == Never) begin
@@ -607,15 +653,23 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      if (head_queue.size() != 0) begin
+      if (fill_heads != 0 && (share == FillShare || (head_queue.size() == 0 && new_tags.size() == 0)))
+          begin
+        pick = rr_first(fill_heads, fill_ptr);
+        fill_ptr = (pick + 1) % NumTags;
+        fill_pick = 1'b1;
+      end else if (head_queue.size() != 0) begin
         pick = head_queue.pop_front();
+        share++;
       end else if (new_tags.size() != 0) begin
         pick = new_tags.pop_front();
+        share++;
       end else if (ready != 0) begin
         pick = rr_first(ready, any_ptr);
         any_ptr = (pick + 1) % NumTags;
       end
     end
+    if (fill_heads == 0 || fill_pick) share = 0;
 
     if (new_tags.size() != 0 && !(pick != Never && fresh[pick])) begin
       head_queue.push_back(new_tags.pop_front());
@@ -634,6 +688,24 @@ module tb_krl_intake;
       record_wait(pick, heads[pick]);
     end
     head_seen &= ready;
+  endtask
+
+  // The cached head behind the burst must leave at the first pick after its
+  // record, ahead of nearly every head that the fill released
+  task automatic check_burst_head(int t);
+    int left;
+    left = 0;
+    for (int i = 0; i < NumTags; i++) begin
+      if (i != t && tm[i].in_use && !tm[i].dispatched) left++;
+    end
+    burst_left = left;
+    if (tm[t].fill) fail("cached head behind the burst is in the fill class");
+    if (cyc - tm[t].rec_cyc > IdleLatencyBound) begin
+      fail($sformatf("cached head left %0d cycles after its record", cyc - tm[t].rec_cyc));
+    end
+    if (left < BurstHeads - BurstRecordLag / 2 - 1) begin
+      fail($sformatf("cached head left behind the burst, %0d released heads still waiting", left));
+    end
   endtask
 
   task automatic record_wait(int t, bit head);
@@ -666,7 +738,14 @@ module tb_krl_intake;
 
     // Traversal: hold the request until it is taken
     if (!hit_req_valid || hit_req_ready) begin
-      if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
+      if (cfg.name == "fill burst") begin
+        krl_hit_req_t req;
+        req = draw_request();
+        req.warp = WarpW'(burst_sent);
+        hit_req_valid <= burst_sent <= BurstHeads;
+        hit_req <= req;
+        if (burst_sent <= BurstHeads) burst_sent++;
+      end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
       end else begin
@@ -802,6 +881,7 @@ module tb_krl_intake;
                     });
     tests.push_back('{"throughput", 6000, 1, 100, 100, 0, 30, 60, 0, 1, 6, 0, 28, 32, 2, 6, 0});
     tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 28, 32, 4, 30, 30});
+    tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 28, 32, 2, 6, 0});
 
     errors = 0;
     cyc = 0;
@@ -824,6 +904,11 @@ module tb_krl_intake;
         check_drained();
       end
       $display("test %-16s accepted %0d freed %0d", cfg.name, accepts_test, frees_test);
+      if (cfg.name == "fill burst") begin
+        if (burst_left == Never) fail("cached head behind the burst never left");
+        $display("  cached head left with %0d of %0d released heads waiting", burst_left,
+                 BurstHeads);
+      end
     end
 
     rst_n <= 1'b0;
