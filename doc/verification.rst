@@ -391,11 +391,15 @@ Unit testbenches
        rule (even cycles only, with a free tag and the lookup ready, low in the
        first cycle after reset), the attribute request, warp append,
        position-phase outputs, and every cycle's dispatch against a model of
-       the head queue and the rotating pointer. Position results, records and
-       descriptors arrive in varied orders over eight settings, each started
-       by a reset, most under traffic. A tag that becomes ready alone must be
-       dispatched within three cycles. The waits of warp heads and other tags
-       are printed, not checked.
+       the pick rule with its two classes of warp heads, the fill share and the
+       rotating pointers. Position results, records and descriptors arrive in
+       varied orders over nine settings, each started by a reset, most under
+       traffic. A tag that becomes ready alone must be dispatched within three
+       cycles. In the ninth setting one fill releases the heads of warps 0 to
+       30 together, and the RLAST of warp 31's hit, whose descriptor hit, comes
+       six cycles later. That head must leave within three cycles of its
+       record, with at least 27 released heads still waiting. The waits of
+       warp heads and other tags are printed, not checked.
    * - ``attr_fetch``
      - The AXI master against a slave with random latency, reordering across
        IDs, interleaved beats, ``ARREADY`` stalls and long blocks, and SLVERR
@@ -626,14 +630,21 @@ the constraints are not vacuous.
        set of tags not in use, and a free tag is offered within two cycles.
      - Full proof (PDR)
    * - Dispatch
-     - A ready warp head is dispatched within two cycles per possible ready
-       head, that is 4 cycles with the 2 warps of the formal configuration
-       and 8 cycles in a second run that allows 4 ready heads. Both cover
-       runs reach their bound, so it is exact, and the second also reaches
-       three new heads in one cycle. The harness keeps a ready tag ready and
-       a ready head a head until dispatch, and allows one ready head per warp,
+     - A ready warp head outside the fill class is dispatched within two
+       cycles per possible ready head, plus two for each fill pick that may
+       come between, one per ``FillShare`` picks. The proofs set ``FillShare``
+       to 2, so this is 4 cycles with the 2 warps of the formal configuration
+       and 10 cycles in a second run that allows 4 ready heads. A fill head is
+       dispatched within 2 × (``FillShare`` + 1) × T cycles for T tags, 48
+       cycles in both runs, which is the bound that the RTL asserts. The
+       induction closes at a small depth because the harness also bounds the
+       picks a fill head can still wait, from its distance to the fill pointer
+       and the share count. Both cover runs reach both bounds, so they are
+       exact, and a fill pick taken while another head waits. The second also
+       reaches three new heads in one cycle. The harness keeps a ready tag ready, in its class, and a
+       ready head a head until dispatch, and allows one ready head per warp,
        which the warp list proof shows.
-     - Full proof (k-induction, depth 12)
+     - Full proof (k-induction, depth 14)
    * - Descriptor cache
      - Each entry's pin count equals the tags pinned on it, no pinned or
        pending entry is allocated, at most one live entry per texture, every

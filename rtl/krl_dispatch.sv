@@ -292,10 +292,11 @@ module krl_dispatch #(
   // so we allow half as many picks again as there are other heads, and one
   // fill pick per FillShare head picks. A fill head can see every other tag
   // picked ahead of it, each after at most FillShare other picks. The formal
-  // harness proves tighter bounds at its small sizes.
+  // harness proves the fill bound, and a tighter one for other heads, at its
+  // small sizes.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
-  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags + 2;
+  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
   localparam int unsigned HeadWaitW = $clog2(FillWaitMax + 2);
 
   logic [HeadWaitW-1:0] wait_q[NumTags];

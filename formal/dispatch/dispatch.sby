@@ -6,9 +6,9 @@ cover_heads4 cover heads4
 
 [options]
 prove: mode prove
-prove: depth 12
+prove: depth 14
 cover: mode cover
-cover: depth 24
+cover: depth 52
 
 [engines]
 prove: smtbmc yices

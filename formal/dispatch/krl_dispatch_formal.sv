@@ -10,31 +10,39 @@ module krl_dispatch_formal
 `else
     localparam int unsigned MaxHeads = (Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags,
 `endif
+    localparam int unsigned FillShare = 2,
     localparam int unsigned TagW = tag_w(Cfg)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic               phase_i,
     input logic [NumTags-1:0] ready_i,
-    input logic [NumTags-1:0] head_i
+    input logic [NumTags-1:0] head_i,
+    input logic [NumTags-1:0] fill_i
 );
 
-  // A ready warp head waits at most one pick per other ready head, two cycles each
-  localparam int unsigned HeadWaitMax = 2 * MaxHeads;
-  localparam int unsigned WaitW = $clog2(HeadWaitMax + 2);
+  // Wait bounds in cycles
+  // A ready head outside the fill class waits at most one pick per other ready head, and a
+  // fill head takes one of those picks after every FillShare of them. A fill head can see each
+  // other tag picked ahead of it once, and every FillShare + 1 picks hold a fill pick.
+  localparam int unsigned HeadWaitMax = 2 * (MaxHeads + (MaxHeads - 1) / FillShare);
+  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
+  localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
   logic            disp_valid;
   logic [TagW-1:0] disp_tag;
 
   krl_dispatch #(
-      .NumTags (NumTags),
-      .MaxHeads(MaxHeads)
+      .NumTags  (NumTags),
+      .MaxHeads (MaxHeads),
+      .FillShare(FillShare)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .phase_i     (phase_i),
       .ready_i     (ready_i),
       .head_i      (head_i),
+      .fill_i      (fill_i),
       .disp_valid_o(disp_valid),
       .disp_tag_o  (disp_tag)
   );
@@ -69,6 +77,7 @@ module krl_dispatch_formal
   logic               phase_q;
   logic [NumTags-1:0] ready_q;
   logic [NumTags-1:0] head_q;
+  logic [NumTags-1:0] fill_q;
   logic [NumTags-1:0] disp_vec;
   logic [NumTags-1:0] disp_vec_q;
 
@@ -81,19 +90,22 @@ module krl_dispatch_formal
     phase_q    <= phase_i;
     ready_q    <= ready_i;
     head_q     <= head_i;
+    fill_q     <= fill_i;
     disp_vec_q <= disp_vec;
   end
 
   // Intake and warp list rules for every tag: the phase bit toggles, a ready tag stays ready and
-  // a ready head stays a head until it is dispatched, dispatch clears ready, and every warp has
-  // at most one head. The warp list proof shows that the head hint never has more bits set
-  // than there are warps.
+  // a ready head stays a head until it is dispatched, dispatch clears ready, a ready tag keeps
+  // its class, and every warp has at most one head. The warp list proof shows that the head
+  // hint never has more bits set than there are warps.
   phase_toggle_m :
   assume property (@(posedge clk_i) !started_q || phase_i != phase_q);
   ready_held_m :
   assume property (@(posedge clk_i) !started_q || (ready_q & ~disp_vec_q & ~ready_i) == '0);
   head_held_m :
   assume property (@(posedge clk_i) !started_q || (ready_q & head_q & ~disp_vec_q & ~head_i) == '0);
+  fill_held_m :
+  assume property (@(posedge clk_i) !started_q || (ready_q & ~disp_vec_q & (fill_q ^ fill_i)) == '0);
   ready_cleared_m :
   assume property (@(posedge clk_i) !started_q || (disp_vec_q & ready_i) == '0);
   head_count_m :
@@ -116,7 +128,23 @@ module krl_dispatch_formal
   disp_ready_a :
   assert property (@(posedge clk_i) !rst_ni || !disp_valid || ready_i[disp_tag]);
   head_wait_a :
-  assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= HeadWaitMax);
+  assert property (@(posedge clk_i) !rst_ni || fill_i[watch_tag] || 32'(wait_q) <= HeadWaitMax);
+  fill_wait_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= FillWaitMax);
+
+  // Picks the watched fill head can still wait, which lets the induction close early. Every
+  // other fill head picked before it lies between the fill pointer and it, and each fill pick
+  // comes after at most FillShare other picks.
+  logic [TagW-1:0] fill_rank;
+  logic [31:0] fill_picks_left;
+
+  assign fill_rank = watch_tag - u_dut.fill_ptr_q;
+  assign fill_picks_left = 32'(fill_rank) * (FillShare + 1) + FillShare - 32'(u_dut.share_q) + 1;
+
+  fill_rank_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !watch_wait || !fill_i[watch_tag] ||
+      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) <= FillWaitMax);
 
   // Queue invariants, which help the proof and read the dispatcher's own state
   localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1;
@@ -145,6 +173,10 @@ module krl_dispatch_formal
     end
   end
 
+  share_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.share_q) <= FillShare);
+  queue_prompt_a :
+  assert property (@(posedge clk_i) !rst_ni || !started_q || (queued & fill_q) == '0);
   count_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.count_q) <= MaxHeads);
   slot_range_a :
@@ -170,9 +202,16 @@ module krl_dispatch_formal
       (ready_q[u_dut.pick_tag_q] && !disp_vec_q[u_dut.pick_tag_q] && phase_q &&
        !queued[u_dut.pick_tag_q]));
 
-  // The bound is reached
+  // The bounds are reached
   head_wait_c :
-  cover property (@(posedge clk_i) rst_ni && 32'(wait_q) == HeadWaitMax);
+  cover property (@(posedge clk_i) rst_ni && !fill_i[watch_tag] && 32'(wait_q) == HeadWaitMax);
+  fill_wait_c :
+  cover property (@(posedge clk_i) rst_ni && fill_i[watch_tag] && 32'(wait_q) == FillWaitMax);
+
+  // A fill head takes its share while another head waits
+  fill_share_c :
+  cover property (@(posedge clk_i)
+    rst_ni && u_dut.pick_fill && (!u_dut.queue_empty || u_dut.first_found));
 
   // More new heads than enter the queue in one cycle
   if (MaxHeads > 2) begin : gen_burst_cover
