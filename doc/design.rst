@@ -179,15 +179,15 @@ A tag that is not a head is picked only when no head is ready. It leaves within
 its class's bound once the tags ahead of it in its warp retire and it becomes
 the head. The RTL asserts the following waits of a ready head, counted in
 cycles from the first cycle it is a ready head to its dispatch, with H the
-number of warps (32) and T the number of tags (128). The formal proof gives
-tighter figures at its small sizes.
+number of warps (32) and T the number of tags (128). At its small sizes the
+formal proof reaches the fill bound and gives a tighter one for prompt heads.
 
 .. csv-table:: Wait bounds of ready heads
    :header: "Class", "Bound (cycles)", "Default build"
    :widths: 20, 50, 30
 
    "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
-   "Fill head", "10T + 2", "1,282"
+   "Fill head", "10T", "1,280"
 
 At dispatch the cone table row, the record and the descriptor are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd
