@@ -92,8 +92,11 @@ without a request. A test with no progress for 500 cycles fails.
        cycles. Each kind is scanned near the rows (0.3 rad) at steps of 0.5
        and 1.3 texels, and along both diagonals (45 and 135 degrees) at 1.3
        texels. Every phase must keep 90% or more of line lookups hitting,
-       since it does not measure the target otherwise, and its quad rate must
-       be 0.95 per clock or more.
+       since it does not measure the target otherwise. The quad rate is
+       taken from the 17th accept to the last one and must be 0.998 per
+       clock or more. A sampler that never loses a clock can measure
+       slightly under 1 there, because the window's ends can differ by the
+       five samples that the probe generator holds, out of 2,543.
 
 The system testbench (``dv/smp_tb/krl_sys_tb.sv``) sends the hits of
 Krump-LOD's textured-plane scene to ``krl_top``, turns every response with

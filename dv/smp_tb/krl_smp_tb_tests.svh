@@ -478,6 +478,12 @@ task automatic test_set_full();
 endtask
 
 // A scan of the 256 x 256 texture with a step in level-0 texels, along a direction in radians
+// The bound is one quad per clock less the backlog that the window's two ends can differ by.
+// The probe generator holds the sample it expands and four more, and a phase's window holds
+// 2,543 samples of equal size, so a sampler that never misses a clock measures 1 - 5 / 2,543
+// or more.
+localparam real QuadRateBound = 0.998;
+
 task automatic throughput_phase(string phase, int unsigned slot, real step, real angle, real lod,
                                 real lod_minor, output real rate, output real hits);
   longint unsigned lookups_before = scoreboard.lookups_total;
@@ -489,15 +495,19 @@ task automatic throughput_phase(string phase, int unsigned slot, real step, real
   hits = hit_rate(scoreboard.lookups_total - lookups_before, ar_total - reads_before);
   rate = accept_rate(16);
   $display(
-      "throughput %s, step %.2f: %.3f quads per clock, line hits %.1f%%, %0d samples, reads outstanding at most %0d",
+      "throughput %s, step %.2f: %.4f quads per clock, line hits %.1f%%, %0d samples, reads outstanding at most %0d",
       phase, step, rate, hits, accepts_in_window, reads_outstanding_max);
   if (hits < 90.0)
     tb_error($sformatf(
              "throughput %s: line hits %.1f%% below the 90%% that the target assumes", phase, hits
              ));
-  else if (rate < 0.95)
+  else if (rate < QuadRateBound)
     tb_error($sformatf(
-             "throughput %s: %.3f quads per clock below 0.95 at %.1f%% line hits", phase, rate, hits
+             "throughput %s: %.4f quads per clock below %.3f at %.1f%% line hits",
+             phase,
+             rate,
+             QuadRateBound,
+             hits
              ));
 endtask
 
