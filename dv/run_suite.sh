@@ -49,45 +49,57 @@ unexpected_error() {
 }
 
 run_test() {
-  local name=$1 args=$2 seed status start seconds reason unexpected
+  local name=$1 label=$2 args=$3 seed status start seconds reason unexpected
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   start=$(date +%s)
   timeout "$timeout_seconds" "$model" +test="$name" $args \
     +verilator+seed+"${seed:-1}" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$build/coverage/$name.dat" >"$build/$name.log" 2>&1
+    +verilator+coverage+file+"$build/coverage/$label.dat" >"$build/$label.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
-  if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$build/$name.log" &&
-    ! grep -q "^FAIL" "$build/$name.log"; then
-    echo "PASS $name (${seconds}s)" >"$build/$name.verdict"
+  if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$build/$label.log" &&
+    ! grep -q "^FAIL" "$build/$label.log"; then
+    echo "PASS $label (${seconds}s)" >"$build/$label.verdict"
     return
   fi
-  reason="$(grep -m1 -E "^FAIL" "$build/$name.log") $(grep -m1 -E "^(ERROR|%Error)" "$build/$name.log")"
+  reason="$(grep -m1 -E "^FAIL" "$build/$label.log") $(grep -m1 -E "^(ERROR|%Error)" "$build/$label.log")"
   reason=${reason# }
   [ $status -eq 124 ] && reason="timed out after ${timeout_seconds}s"
   [ -z "${reason// /}" ] && reason="no verdict, exit status $status"
   if [ -n "${known[$name]+set}" ]; then
-    unexpected=$(unexpected_error "$name" "$status" "$build/$name.log")
+    unexpected=$(unexpected_error "$name" "$status" "$build/$label.log")
     if [ -z "$unexpected" ]; then
-      echo "KNOWN FAIL $name (${seconds}s): $reason [known issue: ${known[$name]}]" >"$build/$name.verdict"
+      echo "KNOWN FAIL $label (${seconds}s): $reason [known issue: ${known[$name]}]" >"$build/$label.verdict"
     else
-      echo "FAIL $name (${seconds}s): $reason [known failure, but not by its pattern: $unexpected]" >"$build/$name.verdict"
+      echo "FAIL $label (${seconds}s): $reason [known failure, but not by its pattern: $unexpected]" >"$build/$label.verdict"
     fi
   else
-    echo "FAIL $name (${seconds}s): $reason" >"$build/$name.verdict"
+    echo "FAIL $label (${seconds}s): $reason" >"$build/$label.verdict"
   fi
 }
 
-# Selected tests, side by side on the one model
+# Selected tests, side by side on the one model. A test listed again on another seed keeps its
+# log, verdict and coverage data apart under its name with the seed appended.
 names=()
+labels=()
 mkdir -p "$build/coverage"
 running=0
 while read -r name args; do
   case "$name" in '' | \#*) continue ;; esac
   if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
+  label=$name
+  if [[ " ${names[*]:-} " == *" $name "* ]]; then
+    label=${name}_seed$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
+  fi
+  if [[ " ${labels[*]:-} " == *" $label "* ]]; then
+    echo "FAIL $list: $name listed twice on one seed"
+    list_errors=$((list_errors + 1))
+    continue
+  fi
   names+=("$name")
-  rm -f "$build/$name.verdict" "$build/coverage/$name.dat"
-  run_test "$name" "$args" &
+  labels+=("$label")
+  rm -f "$build/$label.verdict" "$build/coverage/$label.dat"
+  run_test "$name" "$label" "$args" &
   running=$((running + 1))
   if [ "$running" -ge "$test_jobs" ]; then
     wait -n
@@ -107,15 +119,17 @@ done
 passed=0
 failed=0
 known_failed=0
-for name in "${names[@]}"; do
-  if [ ! -f "$build/$name.verdict" ]; then
-    echo "FAIL $name: no verdict"
+for index in "${!labels[@]}"; do
+  name=${names[$index]}
+  label=${labels[$index]}
+  if [ ! -f "$build/$label.verdict" ]; then
+    echo "FAIL $label: no verdict"
     failed=$((failed + 1))
     continue
   fi
-  cat "$build/$name.verdict"
-  grep -h "^FIGURES $name:" "$build/$name.log" || true
-  case $(cat "$build/$name.verdict") in
+  cat "$build/$label.verdict"
+  grep -h "^FIGURES $name:" "$build/$label.log" || true
+  case $(cat "$build/$label.verdict") in
     PASS*) passed=$((passed + 1)) ;;
     KNOWN*) known_failed=$((known_failed + 1)) ;;
     *) failed=$((failed + 1)) ;;
