@@ -275,10 +275,19 @@ run as for any other test.
        cycles, from a memory that returns a beat every cycle it has one due,
        with warps interleaved and with the 32 lanes of one warp back to back.
        The rate between the 20% and 80% points of the accepts must reach 0.5
-       hits per clock. At most 10% of hits may read a descriptor, and no queries run.
-       Each run prints the even cycles without an accept by cause, the mean
-       tag occupancy and the tag life by stage. ``throughput_burst`` is a
-       known failure.
+       hits per clock. At most 10% of hits may read a descriptor, and queries
+       run only where a line asks for them. Each run prints the even cycles
+       without an accept by cause, the mean tag occupancy and the tag life by
+       stage. ``throughput_burst`` is a known failure and runs on five seeds.
+       Its lines in ``dv/tests.list`` also send the bursts of warps 0 to 31
+       in turn rather than at random (``+burst_in_turn=1``), draw 96% of hits
+       from cached textures (``+desc_hit_percent=96``), make the memory
+       finish each read before it returns data of another
+       (``+interleave=0``) or add one query per clock on 64 random groups in
+       a build with the gate (``+queries=1``). A burst rate below the lower
+       figure of the known issue for the build fails with an error that the
+       known-failure pattern does not match, and the pattern matches no rate
+       below the lower figure of either build.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit

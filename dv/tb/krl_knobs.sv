@@ -15,6 +15,7 @@ class krl_knobs;
   // Traversal
   real req_gap = 0.0;  // chance of an idle cycle before a request
   bit warp_burst = 0;  // 32 lanes of one warp back to back
+  bit burst_in_turn = 0;  // bursts of warps 0 to 31 in turn, not drawn at random
   int unsigned num_active_warps = 32;
   int unsigned num_hot_textures = 8;
   real desc_hit_target = 0.9;
@@ -70,6 +71,7 @@ class krl_knobs;
     end
     req_gap = percent("req_gap", req_gap);
     warp_burst = number("warp_burst", 32'(warp_burst)) != 0;
+    burst_in_turn = number("burst_in_turn", 32'(burst_in_turn)) != 0;
     many_textures = number("many_textures", 32'(many_textures)) != 0;
     lat_min = number("lat_min", lat_min);
     lat_max = number("lat_max", lat_max);

@@ -182,7 +182,7 @@ class krl_scene;
       burst_lane++;
       if (burst_lane == 32) begin
         burst_lane = 0;
-        burst_warp = $urandom_range(31);
+        burst_warp = knobs.burst_in_turn ? (burst_warp + 1) % 32 : $urandom_range(31);
       end
     end else begin
       int unsigned warp = $urandom_range(knobs.num_active_warps - 1);

@@ -1309,17 +1309,36 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
   foreach (segment[k]) $display("  %-42s %6.1f", segment_names[k], segment[k] / real'(lives));
 endfunction
 
+// The burst rate misses 0.5 and is a known failure. A run below the lowest rate that the known
+// issue gives for its build fails with an error of its own, which no known-failure row matches.
+localparam real BurstFloorDefault = 0.479;
+localparam real BurstFloorMinimal = 0.484;
+
 // Sustained hit rate with every read returned as soon as it is due
 task automatic test_throughput(bit burst);
   int unsigned low, high;
-  real rate;
+  real rate, floor;
+  bit queries;
   knobs.hits = 6000;
   knobs.warp_burst = burst;
-  knobs.desc_hit_target = 0.91;
+  knobs.desc_hit_target = knobs.percent("desc_hit_percent", 0.91);
   slot_monitor_on = 1;
   start();
+
+  // Queries beside the hits, one per clock
+  queries = Cfg.en_gate && knobs.number("queries", 0) != 0;
+  if (queries) begin
+    program_random_groups(0, 64);
+    repeat (2 * knobs.hits + 1000) send_query(random_query($urandom_range(63)));
+  end
+
   queue_hits(knobs.hits);
   drain();
+  if (queries) begin
+    wait_queries();
+    report_queries();
+  end
+
   low  = accept_log.size() / 5;
   high = accept_log.size() * 4 / 5;
   rate = real'(high - low) / real'(accept_log[high] - accept_log[low]);
@@ -1327,6 +1346,9 @@ task automatic test_throughput(bit burst);
            low, high, outstanding_max);
   report_slots(accept_log[low], accept_log[high]);
   if (rate < 0.5) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
+  floor = Cfg.en_aniso || Cfg.en_curvature || Cfg.en_gate ? BurstFloorDefault : BurstFloorMinimal;
+  if (burst && rate < floor)
+    tb_error($sformatf("burst rate %.4f under the floor of %.3f for this build", rate, floor));
   if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
     tb_error("throughput: descriptor hit rate below 90%");
 endtask
