@@ -9,19 +9,23 @@
 // cancels exactly, which returns zero even when a product lay below the
 // window. With PowerOfTwoB set, every b must be a
 // power of two, and its fraction is taken as zero so that no multiplier is built.
+// With HasLow set, what the rounding left out is rounded once more and returned as
+// res_lo_o one cycle after res_o.
 module krl_fp_sop
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
     parameter int unsigned WinW = 96,
     parameter int unsigned Latency = 6,
-    parameter bit PowerOfTwoB = 1'b0
+    parameter bit PowerOfTwoB = 1'b0,
+    parameter bit HasLow = 1'b0
 ) (
     input  logic                 clk_i,
     input  fp32_t [NumTerms-1:0] a_i,
     input  fp32_t [NumTerms-1:0] b_i,
     input  logic  [NumTerms-1:0] neg_i,
-    output fp32_t                res_o
+    output fp32_t                res_o,
+    output fp32_t                res_lo_o
 );
 
   localparam int unsigned Stages = 6;
@@ -53,7 +57,8 @@ module krl_fp_sop
   // Sum, normalize and round
   krl_fp_sop_sum #(
       .NumTerms(NumTerms),
-      .WinW    (WinW)
+      .WinW    (WinW),
+      .HasLow  (HasLow)
   ) u_sum (
       .clk_i    (clk_i),
       .part_lo_i(s1_part_lo_q),
@@ -62,7 +67,8 @@ module krl_fp_sop
       .zeros_i  (s1_zeros_q),
       .sign_i   (s1_sign_q),
       .nonzero_i(s1_nonzero_q),
-      .res_o    (res_o)
+      .res_o    (res_o),
+      .res_lo_o (res_lo_o)
   );
 
   // The instance states the latency that its schedule expects.

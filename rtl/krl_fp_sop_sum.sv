@@ -8,7 +8,8 @@ module krl_fp_sop_sum
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
-    parameter int unsigned WinW = 96
+    parameter int unsigned WinW = 96,
+    parameter bit HasLow = 1'b0
 ) (
     input  logic                                     clk_i,
     input  logic  [NumTerms-1:0][     Fp32PartW-1:0] part_lo_i,
@@ -17,7 +18,8 @@ module krl_fp_sop_sum
     input  logic  [NumTerms-1:0][Fp32ProdZerosW-1:0] zeros_i,
     input  logic  [NumTerms-1:0]                     sign_i,
     input  logic  [NumTerms-1:0]                     nonzero_i,
-    output fp32_t                                    res_o
+    output fp32_t                                    res_o,
+    output fp32_t                                    res_lo_o
 );
 
   localparam int unsigned ShiftW = $clog2(WinW + 1);
@@ -103,7 +105,8 @@ module krl_fp_sop_sum
     for (int i = 0; i < NumTerms; i++) begin
       logic [  WinW-1:0] aligned;
       logic [ShiftW-1:0] shift;
-      shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW)) ? ShiftW'(WinW) : ShiftW'(s2_shift_q[i]);
+      shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
+          : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
       lost[i] = s2_nonzero_q[i] &&
           (s2_shift_q[i] > Fp32ExpSumW'(WinW - Fp32ProdW) + Fp32ExpSumW'(s2_zeros_q[i]));
@@ -234,6 +237,88 @@ module krl_fp_sop_sum
 
   always_ff @(posedge clk_i) begin
     res_o <= result;
+  end
+
+  // Stages 6 and 7: low part
+  // The residual is the part that rounding dropped, negated when the mantissa was rounded up.
+  // Lost bits make a rounded-up residual slightly smaller than that negation, so we take the
+  // one's complement with the bits below the window's last place cleared. That keeps the
+  // residual in whole window units, as the sum itself is.
+  if (HasLow) begin : g_low
+    localparam int unsigned LowW = AbsW - Fp32MantW;
+    localparam int unsigned LowCountW = $clog2(LowW + 1);
+    localparam int unsigned RoundW = LowW + 2;
+
+    logic [LowW-1:0] s5_fraction_q;
+
+    always_ff @(posedge clk_i) begin
+      s5_fraction_q <= ~(LowW'('1) << mag_zeros);
+    end
+
+    logic [LowW-1:0] below, residual;
+    logic round_up;
+    logic [LowCountW-1:0] residual_zeros;
+
+    always_comb begin
+      below    = s5_norm_q[LowW-1:0];
+      round_up = guard && (sticky || mant[0]);
+      if (!round_up) begin
+        residual = below;
+      end else if (s5_sticky_q) begin
+        residual = ~(below | s5_fraction_q);
+      end else begin
+        residual = -below;
+      end
+    end
+
+    krl_fp_lzc #(
+        .Width(LowW)
+    ) u_residual_lzc (
+        .in_i   (residual),
+        .count_o(residual_zeros)
+    );
+
+    logic [LowW-1:0] s6_residual_q;
+    logic [LowCountW-1:0] s6_zeros_q;
+    krl_fp_exp_t s6_exp_q;
+    logic s6_sign_q, s6_sticky_q;
+
+    always_ff @(posedge clk_i) begin
+      s6_residual_q <= residual;
+      s6_zeros_q    <= residual_zeros;
+      s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(Fp32MantW);
+      s6_sign_q     <= s5_sign_q ^ round_up;
+      s6_sticky_q   <= s5_sticky_q;
+    end
+
+    // A zero or flushed sum passes its own signed zero, and an infinite one gives zero.
+    logic [RoundW-1:0] low_norm;
+    logic [Fp32ExpW-1:0] res_exp;
+    fp32_t low;
+
+    always_comb begin
+      low_norm = {s6_residual_q, 2'b00} << s6_zeros_q;
+      res_exp  = res_o[Fp32FracW+:Fp32ExpW];
+      if (res_exp == '0) begin
+        low = res_o;
+      end else if (res_exp == Fp32ExpMax || s6_residual_q == '0) begin
+        low = '0;
+      end else begin
+        low = fp32_round_pack(
+          s6_sign_q,
+          s6_exp_q - krl_fp_exp_t'(s6_zeros_q),
+          low_norm[RoundW-1-:Fp32MantW],
+          low_norm[RoundW-1-Fp32MantW],
+          (|low_norm[RoundW-2-Fp32MantW:0]) || s6_sticky_q
+        );
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      res_lo_o <= low;
+    end
+  end else begin : g_no_low
+    assign res_lo_o = '0;
   end
 
   if (WinW < Fp32ProdW) begin : g_bad_window

@@ -1,0 +1,178 @@
+// Exact model of the FP32 sum of products on wide integers
+package krl_fp_sop_model_pkg;
+
+  localparam int unsigned ExactW = 640;
+  localparam int unsigned MantW = 24;
+  localparam int unsigned Bias = 127;
+
+  // A value v is held as the integer v * 2^ScaleLog2. The smallest product of two normal
+  // operands is 2^-298, so every product is an integer at this scale.
+  localparam int ScaleLog2 = 362;
+
+  typedef logic signed [ExactW-1:0] exact_t;
+
+  typedef struct {
+    logic [31:0] value;
+    exact_t magnitude;
+  } rounded_t;
+
+  typedef struct {
+    exact_t exact;
+    exact_t window_sum;
+    int lost;
+    int unit_log2;
+    logic [31:0] res;
+    logic [31:0] res_lo;
+    logic [31:0] exact_res;
+    logic [31:0] exact_lo;
+  } sop_model_t;
+
+  function automatic bit is_zero_operand(logic [31:0] x);
+    return x[30:23] == 8'h00;
+  endfunction
+
+  // Exact signed product at the model scale
+  function automatic exact_t product(logic [31:0] a, logic [31:0] b, bit neg);
+    exact_t p;
+    if (is_zero_operand(a) || is_zero_operand(b)) return '0;
+    p = exact_t'({1'b1, a[22:0]}) * exact_t'({1'b1, b[22:0]});
+    p = p <<< (int'(a[30:23]) + int'(b[30:23]) + ScaleLog2 - 2 * Bias - 2 * (MantW - 1));
+    return (a[31] ^ b[31] ^ neg) ? -p : p;
+  endfunction
+
+  function automatic int bit_length(exact_t x);
+    for (int i = ExactW - 1; i >= 0; i--) begin
+      if (x[i]) return i + 1;
+    end
+    return 0;
+  endfunction
+
+  // Round a magnitude counted in units of 2^unit_log2 (at the model scale) to FP32, nearest
+  // even. Sticky means the true magnitude lies strictly inside the next unit. A magnitude
+  // that needs fewer than 24 bits is kept as it is, so a sticky unit is then dropped.
+  function automatic rounded_t round_units(bit sign, exact_t magnitude, bit sticky, int unit_log2);
+    rounded_t r;
+    int length, exponent;
+    exact_t mant, rest;
+    bit guard, up;
+    length = bit_length(magnitude);
+    r.magnitude = magnitude;
+    if (length == 0) begin
+      r.value = {sign, 31'h0};
+      return r;
+    end
+    if (length <= MantW) begin
+      mant = magnitude << (MantW - length);
+    end else begin
+      mant  = magnitude >> (length - MantW);
+      guard = magnitude[length-MantW-1];
+      rest  = magnitude & ((exact_t'(1) << (length - MantW - 1)) - 1);
+      up    = guard && (rest != 0 || sticky || mant[0]);
+      mant += exact_t'(up);
+      if (mant[MantW]) begin
+        mant = mant >> 1;
+        length++;
+      end
+      r.magnitude = mant << (length - MantW);
+    end
+    exponent = length - 1 + unit_log2 - ScaleLog2 + int'(Bias);
+    if (exponent >= 255) r.value = {sign, 8'hff, 23'h0};
+    else if (exponent <= 0) r.value = {sign, 31'h0};
+    else r.value = {sign, 8'(exponent), mant[22:0]};
+    return r;
+  endfunction
+
+  function automatic exact_t magnitude_of(exact_t x);
+    return x < 0 ? -x : x;
+  endfunction
+
+  // A window value held as a whole part and a flag for a fraction strictly between 0 and 1
+  function automatic rounded_t round_window(exact_t whole, bit fraction, int unit_log2);
+    exact_t magnitude;
+    if (whole >= 0) return round_units(1'b0, whole, fraction, unit_log2);
+    magnitude = -whole;
+    if (fraction) magnitude -= 1;
+    return round_units(1'b1, magnitude, fraction, unit_log2);
+  endfunction
+
+  function automatic bit fp_is_zero(logic [31:0] x);
+    return x[30:23] == 8'h00;
+  endfunction
+
+  function automatic bit fp_is_inf(logic [31:0] x);
+    return x[30:23] == 8'hff;
+  endfunction
+
+  // Low part of a result: the value minus the result, as a whole part and fraction flag
+  function automatic logic [31:0] low_part(logic [31:0] res, rounded_t rounded, exact_t whole,
+                                           bit fraction, int unit_log2);
+    exact_t residual;
+    rounded_t low;
+    if (fp_is_zero(res)) return res;
+    if (fp_is_inf(res)) return 32'h0;
+    residual = whole - (res[31] ? -rounded.magnitude : rounded.magnitude);
+    if (residual == 0 || (fraction && residual == -1)) return 32'h0;
+    low = round_window(residual, fraction, unit_log2);
+    return low.value;
+  endfunction
+
+  // Model of the operator. The window holds WinW bits below the leading bit of the product
+  // with the largest exponent sum placed at the top, and every product is floored to the
+  // window's last place. ZeroSpan is how far below zero a window sum with lost bits still
+  // returns zero: one unit per lost product beyond the first, or at least one.
+  function automatic sop_model_t sop_model(logic [31:0] a[], logic [31:0] b[], bit neg[],
+                                           int unsigned win_w, bit zero_span_grows);
+    sop_model_t m;
+    exact_t p, unit_mask, whole_low;
+    int exp_max, span;
+    rounded_t rounded, exact_rounded, low;
+    bit fraction;
+
+    m.exact = '0;
+    exp_max = -1;
+    foreach (a[i]) begin
+      m.exact += product(a[i], b[i], neg[i]);
+      if (!is_zero_operand(a[i]) && !is_zero_operand(b[i])) begin
+        if (int'(a[i][30:23]) + int'(b[i][30:23]) > exp_max) begin
+          exp_max = int'(a[i][30:23]) + int'(b[i][30:23]);
+        end
+      end
+    end
+
+    // Exact sum rounded once
+    exact_rounded = round_units(m.exact < 0, magnitude_of(m.exact), 1'b0, 0);
+    m.exact_res = m.exact == 0 ? 32'h0 : exact_rounded.value;
+    m.exact_lo = low_part(m.exact_res, exact_rounded, m.exact, 1'b0, 0);
+
+    // Window sum
+    m.window_sum = '0;
+    m.lost = 0;
+    if (exp_max < 0) begin
+      m.unit_log2 = 0;
+      m.res = 32'h0;
+      m.res_lo = 32'h0;
+      return m;
+    end
+    m.unit_log2 = exp_max + ScaleLog2 - 2 * int'(Bias) - 2 * (int'(MantW) - 1)
+                + 2 * int'(MantW) - int'(win_w);
+    unit_mask = (exact_t'(1) <<< m.unit_log2) - 1;
+    foreach (a[i]) begin
+      p = product(a[i], b[i], neg[i]);
+      m.window_sum += p >>> m.unit_log2;
+      if ((p & unit_mask) != 0) m.lost++;
+    end
+
+    fraction = m.lost > 0;
+    span = zero_span_grows ? (m.lost > 2 ? m.lost - 1 : 1) : 1;
+    if (m.window_sum == 0 || (fraction && m.window_sum < 0 && m.window_sum >= -exact_t'(span))) begin
+      m.res = 32'h0;
+      m.res_lo = 32'h0;
+      return m;
+    end
+    rounded = round_window(m.window_sum, fraction, m.unit_log2);
+    m.res = rounded.value;
+    m.res_lo = low_part(m.res, rounded, m.window_sum, fraction, m.unit_log2);
+    return m;
+  endfunction
+
+endpackage

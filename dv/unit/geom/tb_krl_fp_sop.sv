@@ -1,0 +1,379 @@
+// Operator testbench of krl_fp_sop against the exact wide-integer model
+module tb_krl_fp_sop;
+  import krl_fp_sop_model_pkg::*;
+
+  localparam int unsigned NumSets = 16;
+  localparam int unsigned MaxTerms = 11;
+  localparam int unsigned SopLat = 6;
+  localparam longint unsigned NumCycles = 40000;
+  localparam int unsigned SetTerms[NumSets] = '{2, 3, 4, 4, 5, 8, 9, 9, 11, 1, 1, 11, 6, 7, 10, 8};
+  localparam int unsigned SetWin[NumSets] = '{
+      56, 64, 96, 96, 96, 96, 48, 96, 96, 48, 96, 48, 72, 50, 88, 96
+  };
+  localparam bit SetPowerOfTwo[NumSets] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
+  localparam bit SetHasLow[NumSets] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+
+  // Two equal edges of a huge triangle whose third vertex is tiny
+  localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
+  localparam logic [2:0][31:0] FarVertex = {32'hced26e98, 32'hcec0e560, 32'hceaf5c29};
+
+  logic clk = 1'b0;
+  longint unsigned cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  int max_shown = 30;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= max_shown) $display("FAIL at cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic string hex_list(logic [31:0] x[]);
+    string s = "";
+    foreach (x[i]) s = {s, $sformatf(" %h", x[i])};
+    return s;
+  endfunction
+
+  typedef struct {
+    logic [31:0] a[];
+    logic [31:0] b[];
+    bit neg[];
+    int kind;
+    sop_model_t model;
+  } vector_t;
+
+  // Operands
+  function automatic logic [31:0] make_fp(bit sign, int exponent, logic [22:0] frac);
+    if (exponent < -126) return {sign, 31'h0};
+    if (exponent > 127) exponent = 127;
+    return {sign, 8'(exponent + 127), frac};
+  endfunction
+
+  function automatic logic [31:0] rand_fp(int exp_min, int exp_max);
+    return make_fp(1'($urandom), exp_min + int'($urandom_range(0, exp_max - exp_min)),
+                   23'($urandom));
+  endfunction
+
+  // Few fraction bits now and then, so that products end inside the window more often
+  function automatic logic [31:0] rand_operand(int exp_min, int exp_max);
+    logic [31:0] x;
+    x = rand_fp(exp_min, exp_max);
+    if ($urandom_range(0, 3) == 0) x[22:0] = x[22:0] & ~23'((1 << $urandom_range(0, 23)) - 1);
+    return x;
+  endfunction
+
+  // A value of the model scale split into FP32 products a * 2^k, the largest part first. It
+  // returns how many terms it used, and leaves the rest of the value in remainder.
+  function automatic vector_t split_value(vector_t v, exact_t value, int first, int last,
+                                          output int used, output exact_t remainder);
+    int length, lead, scale;
+    exact_t magnitude, part, mant;
+    bit sign;
+    used = 0;
+    remainder = value;
+    for (int i = first; i <= last && remainder != 0; i++) begin
+      sign = remainder < 0;
+      magnitude = sign ? -remainder : remainder;
+      length = bit_length(magnitude);
+      mant = length > 24 ? magnitude >> (length - 24) : magnitude << (24 - length);
+      part = length > 24 ? mant << (length - 24) : magnitude;
+      lead = length - 1 - ScaleLog2;
+      scale = lead / 2;
+      if (scale < -126 || lead - scale < -126) return v;
+      v.a[i] = make_fp(sign, lead - scale, mant[22:0]);
+      v.b[i] = make_fp(1'b0, scale, 23'h0);
+      v.neg[i] = 1'b0;
+      remainder -= sign ? -part : part;
+      used++;
+    end
+    return v;
+  endfunction
+
+  // Exact high and low parts of a - b
+  function automatic void two_diff_exact(logic [31:0] a, logic [31:0] b, output logic [31:0] hi,
+                                         output logic [31:0] lo);
+    logic [31:0] ops_a[], ops_b[];
+    bit ops_neg[];
+    sop_model_t m;
+    ops_a = '{a, b};
+    ops_b = '{32'h3f80_0000, 32'h3f80_0000};
+    ops_neg = '{1'b0, 1'b1};
+    m = sop_model(ops_a, ops_b, ops_neg, 96, 1'b1);
+    hi = m.exact_res;
+    lo = m.exact_lo;
+  endfunction
+
+  // Cross-product component from high and low edge pairs: p q - r s over all four parts,
+  // with the rounded result subtracted as a ninth term when low is set
+  function automatic vector_t cross_component(vector_t v, logic [1:0][31:0] p,
+                                              logic [1:0][31:0] q, logic [1:0][31:0] r,
+                                              logic [1:0][31:0] s, bit low);
+    logic [31:0] eight_a[], eight_b[];
+    bit eight_neg[];
+    sop_model_t m;
+    eight_a = '{p[1], p[1], p[0], p[0], r[1], r[1], r[0], r[0]};
+    eight_b = '{q[1], q[0], q[1], q[0], s[1], s[0], s[1], s[0]};
+    eight_neg = '{0, 0, 0, 0, 1, 1, 1, 1};
+    for (int i = 0; i < 8; i++) begin
+      v.a[i] = eight_a[i];
+      v.b[i] = eight_b[i];
+      v.neg[i] = eight_neg[i];
+    end
+    if (low) begin
+      m = sop_model(eight_a, eight_b, eight_neg, 96, 1'b1);
+      v.a[8] = m.res;
+      v.b[8] = 32'h3f80_0000;
+      v.neg[8] = 1'b1;
+    end
+    return v;
+  endfunction
+
+  // Triangle with p1 = p2 or nearly so, far above a tiny vertex p0
+  function automatic vector_t cross_case(vector_t v, bit issue, bit low);
+    logic [2:0][31:0] near_vertex, far_first, far_second;
+    logic [2:0][1:0][31:0] e1, e2;
+    int axis, scale;
+    if (issue) begin
+      near_vertex = NearVertex;
+      far_first = FarVertex;
+    end else begin
+      scale = $urandom_range(10, 80);
+      for (int k = 0; k < 3; k++) begin
+        near_vertex[k] = rand_fp(-scale - 20, -scale + 5);
+        far_first[k] = rand_fp(scale - 5, scale + 20);
+      end
+    end
+    far_second = far_first;
+    if (!issue && $urandom_range(0, 3) == 0) far_second[$urandom_range(0, 2)] ^= 32'(1 << $urandom_range(0, 3));
+    for (int k = 0; k < 3; k++) begin
+      two_diff_exact(far_first[k], near_vertex[k], e1[k][1], e1[k][0]);
+      two_diff_exact(far_second[k], near_vertex[k], e2[k][1], e2[k][0]);
+    end
+    axis = $urandom_range(0, 2);
+    return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3],
+                           low);
+  endfunction
+
+  // Operand lists
+  function automatic vector_t gen_vector(int terms, int unsigned win_w, bit power_b);
+    vector_t v;
+    int base_a, base_b, spread, half, used, i;
+    exact_t sum, rest;
+    v.a = new[terms];
+    v.b = new[terms];
+    v.neg = new[terms];
+    v.kind = $urandom_range(0, 9);
+    base_a = $urandom_range(0, 120) - 60;
+    base_b = $urandom_range(0, 100) - 50;
+    spread = $urandom_range(0, 3) == 0 ? 100 : 20;
+    for (i = 0; i < terms; i++) begin
+      v.a[i] = rand_operand(base_a - spread / 2, base_a + spread / 2);
+      v.b[i] = rand_operand(base_b - spread / 2, base_b + spread / 2);
+      v.neg[i] = 1'($urandom);
+      if (power_b) v.b[i][22:0] = '0;
+    end
+    case (v.kind)
+      // exact negatives in pairs, some far below the largest
+      1, 2: begin
+        for (i = 0; i + 1 < terms; i += 2) begin
+          if ($urandom_range(0, 1) == 1) begin
+            v.a[i] = rand_operand(base_a - 70, base_a - 20);
+            v.a[i][22:0] = 23'($urandom);
+          end
+          v.a[i+1] = v.a[i];
+          v.b[i+1] = v.b[i];
+          v.neg[i+1] = !v.neg[i];
+          if (i + 3 == terms && $urandom_range(0, 1) == 1) v.a[i+2] = 32'h0;
+          case ($urandom_range(0, 2))
+            0: begin
+              v.a[i+1][31] = !v.a[i+1][31];
+              v.neg[i+1] = v.neg[i];
+            end
+            1: begin
+              if (v.a[i][30:23] > 8'd10 && v.b[i][30:23] < 8'd240) begin
+                v.a[i+1][30:23] = v.a[i][30:23] - 8'd5;
+                v.b[i+1][30:23] = v.b[i][30:23] + 8'd5;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+      // a group of products cancelled by FP32 parts of its sum, not pairwise
+      3, 4: begin
+        half = terms / 2 > 0 ? terms / 2 : 1;
+        sum = '0;
+        for (i = 0; i < half; i++) begin
+          if ($urandom_range(0, 2) == 0) v.a[i] = rand_fp(base_a - 80, base_a - 30);
+          sum += product(v.a[i], v.b[i], v.neg[i]);
+        end
+        for (i = half; i < terms; i++) v.a[i] = 32'h0;
+        v = split_value(v, -sum, half, terms - 1, used, rest);
+        // keep one large cancelling pair in front when there is room
+        if (rest == 0 && half + used + 2 <= terms && $urandom_range(0, 1) == 1) begin
+          v.a[half+used] = rand_fp(base_a + 20, base_a + 60);
+          v.b[half+used] = rand_fp(base_b, base_b + 20);
+          v.neg[half+used] = 1'b0;
+          v.a[half+used+1] = v.a[half+used];
+          v.b[half+used+1] = v.b[half+used];
+          v.neg[half+used+1] = 1'b1;
+        end
+      end
+      // cross products of nearly equal edges
+      5: begin
+        if (terms >= 8) begin
+          for (i = 0; i < terms; i++) v.a[i] = 32'h0;
+          v = cross_case(v, $urandom_range(0, 15) == 0, terms >= 9 && $urandom_range(0, 1) == 1);
+        end
+      end
+      // exponents far apart
+      6: begin
+        for (i = 0; i < terms; i++) v.a[i] = rand_fp(-120, 120);
+      end
+      // overflow and underflow
+      7: begin
+        for (i = 0; i < terms; i++) begin
+          if ($urandom_range(0, 1) == 1) begin
+            v.a[i] = rand_fp(50, 127);
+            v.b[i] = rand_fp(60, 127);
+          end else begin
+            v.a[i] = rand_fp(-126, -60);
+            v.b[i] = rand_fp(-80, -20);
+          end
+        end
+      end
+      // zeros, negative zeros and denormals
+      8: begin
+        for (i = 0; i < terms; i++) begin
+          if ($urandom_range(0, 2) == 0) v.a[i] = {1'($urandom), 8'h00, 23'($urandom)};
+          if ($urandom_range(0, 3) == 0) v.b[i] = {1'($urandom), 31'h0};
+        end
+      end
+      // a sum just below a power of two, which rounds up into the next binade
+      9: begin
+        for (i = 0; i < terms; i++) v.a[i] = 32'h0;
+        v.a[0] = make_fp(1'($urandom), $urandom_range(0, 200) - 100, 23'h7f_ffff);
+        v.b[0] = 32'h3f80_0000;
+        if (terms > 1) begin
+          v.a[1] = {v.a[0][31], v.a[0][30:23] - 8'($urandom_range(23, 26)), 23'($urandom)};
+          v.b[1] = 32'h3f80_0000;
+          v.neg[1] = v.neg[0];
+        end
+      end
+      default: ;
+    endcase
+    if (power_b) begin
+      for (i = 0; i < terms; i++) v.b[i][22:0] = '0;
+    end
+    v.model = sop_model(v.a, v.b, v.neg, win_w, 1'b0);
+    return v;
+  endfunction
+
+  // Statistics
+  int checked[NumSets];
+  int exact_zeros[NumSets];
+  int lost_zeros[NumSets];
+  int lost_counts[NumSets][4];
+
+  task automatic check_res(int set, vector_t v, logic [31:0] got);
+    sop_model_t m;
+    m = v.model;
+    checked[set]++;
+    lost_counts[set][m.lost > 2 ? 3 : m.lost]++;
+    if (got !== m.res) begin
+      fail($sformatf("set %0d kind %0d res: got %h expected %h lost %0d a%s b%s", set, v.kind,
+                     got, m.res, m.lost, hex_list(v.a), hex_list(v.b)));
+    end
+    // Properties of the exact sum, apart from the window model
+    if (m.exact == 0) begin
+      exact_zeros[set]++;
+      if (m.lost > 0) lost_zeros[set]++;
+      if (got[30:0] != '0) fail($sformatf("set %0d: exact zero sum gave %h", set, got));
+    end
+    if (m.lost == 0 && got !== m.exact_res) begin
+      fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got,
+                     m.exact_res));
+    end
+  endtask
+
+  task automatic check_low(int set, vector_t v, logic [31:0] got);
+    sop_model_t m;
+    m = v.model;
+    if (!SetHasLow[set]) begin
+      if (got !== 32'h0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
+      return;
+    end
+    if (got !== m.res_lo) begin
+      fail($sformatf("set %0d kind %0d low: got %h expected %h (res %h, lost %0d) a%s b%s", set,
+                     v.kind, got, m.res_lo, m.res, m.lost, hex_list(v.a), hex_list(v.b)));
+    end
+    if (m.lost == 0 && got !== m.exact_lo) begin
+      fail($sformatf("set %0d: no lost bits, low %h, exact residual rounds to %h", set, got,
+                     m.exact_lo));
+    end
+  endtask
+
+  for (genvar s = 0; s < NumSets; s++) begin : g_set
+    localparam int unsigned Terms = SetTerms[s];
+
+    // b starts at 1.0, because the operator checks it for a power of two from the first clock
+    logic [Terms-1:0][31:0] a, b = {Terms{32'h3f80_0000}};
+    logic [Terms-1:0] neg;
+    logic [31:0] res, res_lo;
+    vector_t pending[$], low_pending[$];
+
+    krl_fp_sop #(
+        .NumTerms   (Terms),
+        .WinW       (SetWin[s]),
+        .Latency    (SopLat),
+        .PowerOfTwoB(SetPowerOfTwo[s]),
+        .HasLow     (SetHasLow[s])
+    ) u_sop (
+        .clk_i   (clk),
+        .a_i     (a),
+        .b_i     (b),
+        .neg_i   (neg),
+        .res_o   (res),
+        .res_lo_o(res_lo)
+    );
+
+    always @(posedge clk) begin
+      vector_t v;
+      if (low_pending.size() > 0) check_low(s, low_pending.pop_front(), res_lo);
+      if (pending.size() > SopLat) begin
+        v = pending.pop_front();
+        check_res(s, v, res);
+        low_pending.push_back(v);
+      end
+      if (cycle < NumCycles) begin
+        v = gen_vector(Terms, SetWin[s], SetPowerOfTwo[s]);
+        for (int i = 0; i < Terms; i++) begin
+          a[i]   <= v.a[i];
+          b[i]   <= v.b[i];
+          neg[i] <= v.neg[i];
+        end
+        pending.push_back(v);
+      end
+    end
+  end
+
+  initial begin
+    $urandom(11);
+    void'($value$plusargs("max_shown=%d", max_shown));
+    wait (cycle == NumCycles + 10);
+    for (int s = 0; s < NumSets; s++) begin
+      $display("set %2d (%2d terms, window %2d%s): %0d checked, lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, exact zeros %0d (%0d with lost bits)",
+               s, SetTerms[s], SetWin[s], SetPowerOfTwo[s] ? ", b powers of two" : "", checked[s],
+               lost_counts[s][0], lost_counts[s][1], lost_counts[s][2], lost_counts[s][3],
+               exact_zeros[s], lost_zeros[s]);
+    end
+    if (errors == 0) $display("PASS krl_fp_sop: exact model");
+    else $display("FAIL krl_fp_sop: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
