@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_top.sv" -match "*'query_req_i'*"
 
 // Named configurations are selected by the KRL_CFG define, so each build leaves the others unused
 lint_off -rule UNUSEDPARAM -file "*rtl/krl_pkg.sv" -match "*'KrlCfg*"
+
+// Only the sums whose result is carried as a high and low pair read the low part
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'res_lo_o'*"

@@ -374,7 +374,8 @@ module krl_curvature
       }),
       .b_i({Fp32One, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo}),
       .neg_i(5'b01111),
-      .res_o(residual_a)
+      .res_o(residual_a),
+      .res_lo_o()
   );
 
   krl_fp_sop #(
@@ -388,7 +389,8 @@ module krl_curvature
       }),
       .b_i({Fp32One, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo}),
       .neg_i(5'b01111),
-      .res_o(residual_b)
+      .res_o(residual_b),
+      .res_lo_o()
   );
 
   // Dots: m0.q1, m0.q2, m0.d and m1.d on even cycles, (m1 - m0).q1, (m2 - m0).q2 and m2.d on odd
@@ -417,11 +419,12 @@ module krl_curvature
         .WinW    (DotWinW),
         .Latency (SopLat)
     ) u_dot (
-        .clk_i(clk_i),
-        .a_i  (dot_a[i]),
-        .b_i  (dot_b[i]),
-        .neg_i('0),
-        .res_o(dot_res[i])
+        .clk_i   (clk_i),
+        .a_i     (dot_a[i]),
+        .b_i     (dot_b[i]),
+        .neg_i   ('0),
+        .res_o   (dot_res[i]),
+        .res_lo_o()
     );
   end
 
@@ -463,11 +466,12 @@ module krl_curvature
       .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_facing (
-      .clk_i(clk_i),
-      .a_i  ({root_b, root_a, root0_q}),
-      .b_i  ({diff_dot_q[2], base_dot_q[3], base_dot_q[2]}),
-      .neg_i('0),
-      .res_o(facing)
+      .clk_i   (clk_i),
+      .a_i     ({root_b, root_a, root0_q}),
+      .b_i     ({diff_dot_q[2], base_dot_q[3], base_dot_q[2]}),
+      .neg_i   ('0),
+      .res_o   (facing),
+      .res_lo_o()
   );
 
   // Operand lines up to the final sum
@@ -553,11 +557,12 @@ module krl_curvature
       .WinW    (SumWinW),
       .Latency (SopLat)
   ) u_sum (
-      .clk_i(clk_i),
-      .a_i  (sum_a),
-      .b_i  (sum_b),
-      .neg_i(sum_neg),
-      .res_o(sum)
+      .clk_i   (clk_i),
+      .a_i     (sum_a),
+      .b_i     (sum_b),
+      .neg_i   (sum_neg),
+      .res_o   (sum),
+      .res_lo_o()
   );
 
   late_t late_out;

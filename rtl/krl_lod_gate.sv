@@ -226,11 +226,12 @@ module krl_lod_gate
       .WinW    (WidthWinW),
       .Latency (SopLatency)
   ) u_width (
-      .clk_i(clk_i),
-      .a_i  ({s1_query_q.gamma, s1_query_q.w}),
-      .b_i  ({s1_query_q.t, Fp32One}),
-      .neg_i('0),
-      .res_o(width)
+      .clk_i   (clk_i),
+      .a_i     ({s1_query_q.gamma, s1_query_q.w}),
+      .b_i     ({s1_query_q.t, Fp32One}),
+      .neg_i   ('0),
+      .res_o   (width),
+      .res_lo_o()
   );
 
   // Reciprocal of the budget magnitude
