@@ -122,6 +122,8 @@ module krl_geom_attr
     ctx_in.cone.curv_dir = '0;
     ctx_in.cone.axis_b1 = '0;
     ctx_in.cone.axis_b2 = '0;
+    ctx_in.cone.axis_b1_lo = '0;
+    ctx_in.cone.axis_b2_lo = '0;
     if (Cfg.en_curvature) begin
       ctx_in.cone.gamma = '0;
     end
@@ -180,11 +182,12 @@ module krl_geom_attr
       .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross (
-      .clk_i(clk_i),
-      .a_i  (auv_terms.a),
-      .b_i  (auv_terms.b),
-      .neg_i(auv_terms.neg),
-      .res_o(auv)
+      .clk_i   (clk_i),
+      .a_i     (auv_terms.a),
+      .b_i     (auv_terms.b),
+      .neg_i   (auv_terms.neg),
+      .res_o   (auv),
+      .res_lo_o()
   );
 
   // W * H, exact, then rounded to FP32
@@ -293,6 +296,8 @@ module krl_geom_attr
         .uv_i      (uv),
         .b1_i      (in_i.cone.axis_b1),
         .b2_i      (in_i.cone.axis_b2),
+        .b1_lo_i   (in_i.cone.axis_b1_lo),
+        .b2_lo_i   (in_i.cone.axis_b2_lo),
         .sfu_req_o (axis_req),
         .sfu_rsp_i (sfu_rsp_i[LaneAxis]),
         .axis_u_o  (axis_u),
@@ -359,7 +364,8 @@ module krl_geom_attr
   logic unused_in;
   always_comb begin
     unused_in = ^{in_i.record.nrm, in_i.cone.curv_q1, in_i.cone.curv_q2, in_i.cone.curv_dir,
-                  in_i.cone.axis_b1, in_i.cone.axis_b2, curv_req, axis_req};
+                  in_i.cone.axis_b1, in_i.cone.axis_b2, in_i.cone.axis_b1_lo,
+                  in_i.cone.axis_b2_lo, curv_req, axis_req};
     for (int l = 0; l < Lanes; l++) begin
       unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
       if (l > 0) begin

@@ -180,11 +180,12 @@ module krl_geom_pos
       .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross_xy (
-      .clk_i(clk_i),
-      .a_i  (cross_xy.a),
-      .b_i  (cross_xy.b),
-      .neg_i(cross_xy.neg),
-      .res_o(cross_xy_res)
+      .clk_i   (clk_i),
+      .a_i     (cross_xy.a),
+      .b_i     (cross_xy.b),
+      .neg_i   (cross_xy.neg),
+      .res_o   (cross_xy_res),
+      .res_lo_o()
   );
 
   krl_fp_sop #(
@@ -192,11 +193,12 @@ module krl_geom_pos
       .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross_zw (
-      .clk_i(clk_i),
-      .a_i  (cross_zw.a),
-      .b_i  (cross_zw.b),
-      .neg_i(cross_zw.neg),
-      .res_o(cross_zw_res)
+      .clk_i   (clk_i),
+      .a_i     (cross_zw.a),
+      .b_i     (cross_zw.b),
+      .neg_i   (cross_zw.neg),
+      .res_o   (cross_zw_res),
+      .res_lo_o()
   );
 
   // Cross-product hold and w_hit line
@@ -234,11 +236,12 @@ module krl_geom_pos
       .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_dot_cd (
-      .clk_i(clk_i),
-      .a_i  (dot_cd_a),
-      .b_i  (dot_cd_b),
-      .neg_i('0),
-      .res_o(dot_cd_res)
+      .clk_i   (clk_i),
+      .a_i     (dot_cd_a),
+      .b_i     (dot_cd_b),
+      .neg_i   ('0),
+      .res_o   (dot_cd_res),
+      .res_lo_o()
   );
 
   krl_fp_sop #(
@@ -246,11 +249,12 @@ module krl_geom_pos
       .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_dot_dd (
-      .clk_i(clk_i),
-      .a_i  (dot_dd_a),
-      .b_i  (dot_dd_a),
-      .neg_i('0),
-      .res_o(dot_dd_res)
+      .clk_i   (clk_i),
+      .a_i     (dot_dd_a),
+      .b_i     (dot_dd_a),
+      .neg_i   ('0),
+      .res_o   (dot_dd_res),
+      .res_lo_o()
   );
 
   // Logarithms: d.d and c.d on even cycles, w_hit and c.c on odd cycles
@@ -333,11 +337,12 @@ module krl_geom_pos
           .Latency    (SopLat),
           .PowerOfTwoB(1'b1)
       ) u_q (
-          .clk_i(clk_i),
-          .a_i  (q_a),
-          .b_i  ({Fp32Two, Fp32Two, Fp32One, Fp32One}),
-          .neg_i(4'b0011),
-          .res_o(q_res[k])
+          .clk_i   (clk_i),
+          .a_i     (q_a),
+          .b_i     ({Fp32Two, Fp32Two, Fp32One, Fp32One}),
+          .neg_i   (4'b0011),
+          .res_o   (q_res[k]),
+          .res_lo_o()
       );
     end
 
@@ -364,11 +369,12 @@ module krl_geom_pos
         .WinW    (GramWinW),
         .Latency (SopLat)
     ) u_half_d (
-        .clk_i(clk_i),
-        .a_i  (gram_a),
-        .b_i  (gram_b),
-        .neg_i(9'b000_000_111),
-        .res_o(half_d)
+        .clk_i   (clk_i),
+        .a_i     (gram_a),
+        .b_i     (gram_b),
+        .neg_i   (9'b000_000_111),
+        .res_o   (half_d),
+        .res_lo_o()
     );
 
     // Reciprocal back to FP32. A zero D gives zero, so the curvature term vanishes.
@@ -449,7 +455,7 @@ module krl_geom_pos
   end
 
   // Major-axis weights
-  fp32_t axis_b1, axis_b2;
+  krl_cone_aniso_t axis_b;
 
   if (Cfg.en_aniso) begin : g_aniso
     localparam int unsigned SideTerms = 4;
@@ -459,7 +465,7 @@ module krl_geom_pos
     localparam int unsigned EdgeSlot = slot_for(EdgeLineCycle, ResidueCycle);
     localparam int unsigned B1Slot = slot_for(ResidueCycle + 1, WeightCycle);
     localparam int unsigned B2Slot = slot_for(ResidueCycle + 1, WeightCycle + 1);
-    localparam int unsigned BOutSlot = slot_for(ScaleCycle, Latency);
+    localparam int unsigned BLineSlot = slot_for(ScaleCycle + 2, Latency);
 
     // We use B1 = (d x e2).c and B2 = (e1 x d).c, which equal the Gram forms. The Gram
     // forms cancel on thin triangles, and any FP32 rounding of c or of d x e lets the
@@ -503,11 +509,12 @@ module krl_geom_pos
           .WinW    (CrossWinW),
           .Latency (SopLat)
       ) u_side_hi (
-          .clk_i(clk_i),
-          .a_i  (hi_a),
-          .b_i  (hi_b),
-          .neg_i(4'b0011),
-          .res_o(side_hi[k])
+          .clk_i   (clk_i),
+          .a_i     (hi_a),
+          .b_i     (hi_b),
+          .neg_i   (4'b0011),
+          .res_o   (side_hi[k]),
+          .res_lo_o()
       );
 
       // Low part: what the rounded high part missed
@@ -516,11 +523,12 @@ module krl_geom_pos
           .WinW    (CrossWinW),
           .Latency (SopLat)
       ) u_side_lo (
-          .clk_i(clk_i),
-          .a_i  ({lo_a, side_hi[k]}),
-          .b_i  ({lo_b, Fp32One}),
-          .neg_i(5'b0011_1),
-          .res_o(side_lo[k])
+          .clk_i   (clk_i),
+          .a_i     ({lo_a, side_hi[k]}),
+          .b_i     ({lo_b, Fp32One}),
+          .neg_i   (5'b0011_1),
+          .res_o   (side_lo[k]),
+          .res_lo_o()
       );
     end
 
@@ -546,11 +554,12 @@ module krl_geom_pos
         .WinW    (CrossWinW),
         .Latency (SopLat)
     ) u_cross_low_xy (
-        .clk_i(clk_i),
-        .a_i  ({cross_low_xy.a, cross_xy_res}),
-        .b_i  ({cross_low_xy.b, Fp32One}),
-        .neg_i({cross_low_xy.neg, 1'b1}),
-        .res_o(cross_low_xy_res)
+        .clk_i   (clk_i),
+        .a_i     ({cross_low_xy.a, cross_xy_res}),
+        .b_i     ({cross_low_xy.b, Fp32One}),
+        .neg_i   ({cross_low_xy.neg, 1'b1}),
+        .res_o   (cross_low_xy_res),
+        .res_lo_o()
     );
 
     krl_fp_sop #(
@@ -558,11 +567,12 @@ module krl_geom_pos
         .WinW    (CrossWinW),
         .Latency (SopLat)
     ) u_cross_low_z (
-        .clk_i(clk_i),
-        .a_i  ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
-        .b_i  ({cross_low_z.b, Fp32One}),
-        .neg_i({cross_low_z.neg, 1'b1}),
-        .res_o(cross_low_z_res)
+        .clk_i   (clk_i),
+        .a_i     ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
+        .b_i     ({cross_low_z.b, Fp32One}),
+        .neg_i   ({cross_low_z.neg, 1'b1}),
+        .res_o   (cross_low_z_res),
+        .res_lo_o()
     );
 
     // High parts of u, v and c wait for the low parts
@@ -596,7 +606,7 @@ module krl_geom_pos
     // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
     high_t weight_high;
     fp32_t [NumAxes-1:0] side_high, side_low;
-    fp32_t b_res, b1_hold;
+    fp32_t b_res, b_lo, b1_hold;
 
     always_comb begin
       weight_high = phase_i ? high_q[B2Slot] : high_q[B1Slot];
@@ -607,13 +617,15 @@ module krl_geom_pos
     krl_fp_sop #(
         .NumTerms(WeightTerms),
         .WinW    (CrossWinW),
-        .Latency (SopLat)
+        .Latency (SopLat),
+        .HasLow  (1'b1)
     ) u_b (
-        .clk_i(clk_i),
-        .a_i  ({side_high, side_high, side_low}),
-        .b_i  ({weight_high.c, c_lo, weight_high.c}),
-        .neg_i('0),
-        .res_o(b_res)
+        .clk_i   (clk_i),
+        .a_i     ({side_high, side_high, side_low}),
+        .b_i     ({weight_high.c, c_lo, weight_high.c}),
+        .neg_i   ('0),
+        .res_o   (b_res),
+        .res_lo_o(b_lo)
     );
 
     always_ff @(posedge clk_i) begin
@@ -622,8 +634,9 @@ module krl_geom_pos
       end
     end
 
-    // Scale both weights so that the larger lies in [1, 2); the ratio is all that matters.
-    logic [Fp32ExpW-1:0] b_exp_max;
+    // Scale both weights so that the larger high part lies in [1, 2); the ratio is all that
+    // matters. The low parts take the same power of two, so each pair still sums to its weight.
+    logic [Fp32ExpW-1:0] b_exp_max, b_exp_max_q;
     fp32_t b1_scaled, b2_scaled;
 
     function automatic fp32_t rescale(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
@@ -643,34 +656,48 @@ module krl_geom_pos
       b2_scaled = rescale(b_res, b_exp_max);
     end
 
-    fp32_t [BOutSlot:0][1:0] b_line_q;
+    // The low part of B2 comes a cycle after the others, so the four parts meet in a hold.
+    krl_cone_aniso_t b_hold_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        for (int m = BOutSlot; m > 0; m--) begin
-          b_line_q[m] <= b_line_q[m-1];
-        end
-        b_line_q[0] <= {b1_scaled, b2_scaled};
+        b_exp_max_q         <= b_exp_max;
+        b_hold_q.axis_b1    <= b1_scaled;
+        b_hold_q.axis_b2    <= b2_scaled;
+        b_hold_q.axis_b1_lo <= rescale(b_lo, b_exp_max);
+      end else begin
+        b_hold_q.axis_b2_lo <= rescale(b_lo, b_exp_max_q);
       end
     end
 
-    assign axis_b1 = b_line_q[BOutSlot][1];
-    assign axis_b2 = b_line_q[BOutSlot][0];
+    krl_cone_aniso_t [BLineSlot:0] b_line_q;
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        for (int m = BLineSlot; m > 0; m--) begin
+          b_line_q[m] <= b_line_q[m-1];
+        end
+        b_line_q[0] <= b_hold_q;
+      end
+    end
+
+    assign axis_b = b_line_q[BLineSlot];
   end else begin : g_no_aniso
-    assign axis_b1 = '0;
-    assign axis_b2 = '0;
+    assign axis_b = '0;
   end
 
   // Cone table row
   always_comb begin
-    out_o          = base_out;
-    out_o.w_hit    = whit_q[WhitOutSlot];
-    out_o.gamma    = ctx_q[CtxSlot].gamma;
-    out_o.curv_q1  = curv_q1;
-    out_o.curv_q2  = curv_q2;
-    out_o.curv_dir = curv_dir;
-    out_o.axis_b1  = axis_b1;
-    out_o.axis_b2  = axis_b2;
+    out_o            = base_out;
+    out_o.w_hit      = whit_q[WhitOutSlot];
+    out_o.gamma      = ctx_q[CtxSlot].gamma;
+    out_o.curv_q1    = curv_q1;
+    out_o.curv_q2    = curv_q2;
+    out_o.curv_dir   = curv_dir;
+    out_o.axis_b1    = axis_b.axis_b1;
+    out_o.axis_b2    = axis_b.axis_b2;
+    out_o.axis_b1_lo = axis_b.axis_b1_lo;
+    out_o.axis_b2_lo = axis_b.axis_b2_lo;
   end
 
   assign out_valid_o = valid_q[Latency];

@@ -1,10 +1,10 @@
 // Major-axis direction of the anisotropic footprint
 //
 // We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) with one rounding
-// per component, from the record's UV values directly, so no edge pair is
-// needed. Both components are then aligned to a 16-bit fixed point, one SFU
-// rsqrt of their squared length normalizes them, and the result is rounded to
-// s1.14. A zero image gives (1.0, 0).
+// per component, from the record's UV values directly and from both the high
+// and low parts of B1 and B2, so no edge pair is needed. Both components are
+// then aligned to a 16-bit fixed point, one SFU rsqrt of their squared length
+// normalizes them, and the result is rounded to s1.14. A zero image gives (1.0, 0).
 module krl_major_axis
   import krl_pkg::*;
 #(
@@ -24,6 +24,8 @@ module krl_major_axis
     input fp32_t [NumVerts-1:0][NumCoords-1:0] uv_i,
     input fp32_t                               b1_i,
     input fp32_t                               b2_i,
+    input fp32_t                               b1_lo_i,
+    input fp32_t                               b2_lo_i,
 
     output sfu_req_t sfu_req_o,
     input  sfu_rsp_t sfu_rsp_i,
@@ -34,7 +36,7 @@ module krl_major_axis
 
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
-  localparam int unsigned ImageTerms = 4;
+  localparam int unsigned ImageTerms = 8;
   localparam int unsigned ImageWinW = 96;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
@@ -86,33 +88,41 @@ module krl_major_axis
 
   // Inputs
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
-  fp32_t b1_q, b2_q;
+  fp32_t b1_q, b2_q, b1_lo_q, b2_lo_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
-      uv_q <= uv_i;
-      b1_q <= b1_i;
-      b2_q <= b2_i;
+      uv_q    <= uv_i;
+      b1_q    <= b1_i;
+      b2_q    <= b2_i;
+      b1_lo_q <= b1_lo_i;
+      b2_lo_q <= b2_lo_i;
     end
   end
 
   // Image: u on even cycles, v on odd cycles, as u1 B1 + u2 B2 - u0 B1 - u0 B2
+  // with each weight taken as its high and low part
   int unsigned coord;
+  fp32_t uv0, uv1, uv2;
   fp32_t image;
   fp32_t image_u_q;
 
   assign coord = phase_i ? CoordV : CoordU;
+  assign uv0   = uv_q[0][coord];
+  assign uv1   = uv_q[1][coord];
+  assign uv2   = uv_q[2][coord];
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
       .WinW    (ImageWinW),
       .Latency (SopLat)
   ) u_image (
-      .clk_i(clk_i),
-      .a_i  ({uv_q[1][coord], uv_q[2][coord], uv_q[0][coord], uv_q[0][coord]}),
-      .b_i  ({b1_q, b2_q, b1_q, b2_q}),
-      .neg_i(4'b0011),
-      .res_o(image)
+      .clk_i   (clk_i),
+      .a_i     ({uv1, uv1, uv2, uv2, uv0, uv0, uv0, uv0}),
+      .b_i     ({b1_q, b1_lo_q, b2_q, b2_lo_q, b1_q, b1_lo_q, b2_q, b2_lo_q}),
+      .neg_i   (8'b0000_1111),
+      .res_o   (image),
+      .res_lo_o()
   );
 
   always_ff @(posedge clk_i) begin

@@ -261,9 +261,11 @@ package krl_pkg;
     fp32_t [2:0] curv_q1;
     fp32_t [2:0] curv_q2;
     fp32_t [2:0] curv_dir;
-    // Anisotropic footprint: barycentric weights of the projected direction
+    // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
     fp32_t       axis_b1;
     fp32_t       axis_b2;
+    fp32_t       axis_b1_lo;
+    fp32_t       axis_b2_lo;
   } krl_cone_entry_t;
 
   // Cone table field groups, stored only in the builds that use them
@@ -288,6 +290,8 @@ package krl_pkg;
   typedef struct packed {
     fp32_t axis_b1;
     fp32_t axis_b2;
+    fp32_t axis_b1_lo;
+    fp32_t axis_b2_lo;
   } krl_cone_aniso_t;
 
   // Per-hit state handed to the attribute phase at dispatch
@@ -541,6 +545,8 @@ package krl_pkg;
     curv.curv_dir = cone.curv_dir;
     aniso.axis_b1 = cone.axis_b1;
     aniso.axis_b2 = cone.axis_b2;
+    aniso.axis_b1_lo = cone.axis_b1_lo;
+    aniso.axis_b2_lo = cone.axis_b2_lo;
 
     row = ConeRowMaxW'(base);
     if (cfg.en_curvature) begin
@@ -569,22 +575,24 @@ package krl_pkg;
       curv = rest[ConeCurvW-1:0];
       rest = rest >> ConeCurvW;
     end
-    base          = rest[ConeBaseW-1:0];
+    base            = rest[ConeBaseW-1:0];
 
-    cone.w_hit    = base.w_hit;
-    cone.gamma    = base.gamma;
-    cone.log_w    = base.log_w;
-    cone.log_cd   = base.log_cd;
-    cone.log_cc   = base.log_cc;
-    cone.log_dd   = base.log_dd;
-    cone.w_zero   = base.w_zero;
-    cone.cd_zero  = base.cd_zero;
-    cone.cc_zero  = base.cc_zero;
-    cone.curv_q1  = curv.curv_q1;
-    cone.curv_q2  = curv.curv_q2;
-    cone.curv_dir = curv.curv_dir;
-    cone.axis_b1  = aniso.axis_b1;
-    cone.axis_b2  = aniso.axis_b2;
+    cone.w_hit      = base.w_hit;
+    cone.gamma      = base.gamma;
+    cone.log_w      = base.log_w;
+    cone.log_cd     = base.log_cd;
+    cone.log_cc     = base.log_cc;
+    cone.log_dd     = base.log_dd;
+    cone.w_zero     = base.w_zero;
+    cone.cd_zero    = base.cd_zero;
+    cone.cc_zero    = base.cc_zero;
+    cone.curv_q1    = curv.curv_q1;
+    cone.curv_q2    = curv.curv_q2;
+    cone.curv_dir   = curv.curv_dir;
+    cone.axis_b1    = aniso.axis_b1;
+    cone.axis_b2    = aniso.axis_b2;
+    cone.axis_b1_lo = aniso.axis_b1_lo;
+    cone.axis_b2_lo = aniso.axis_b2_lo;
     return cone;
   endfunction
 

@@ -778,6 +778,8 @@ module tb_krl_geom;
     expected_cone.curv_dir = '0;
     expected_cone.axis_b1 = '0;
     expected_cone.axis_b2 = '0;
+    expected_cone.axis_b1_lo = '0;
+    expected_cone.axis_b2_lo = '0;
     if (attr_out.cone != expected_cone) fail("cone passthrough");
     if (attr_out.record_err != record_err) fail("record_err");
     area = real'(32'(item.in.desc.width_m1) + 1) * real'(32'(item.in.desc.height_m1) + 1);
