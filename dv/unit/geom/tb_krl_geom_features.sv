@@ -24,6 +24,7 @@ module tb_krl_geom_features #(
   localparam int unsigned Seed = 11;
   localparam real AxisScale = 16384.0;
   localparam real AxisTol = 1.0 / 1024.0;
+  localparam real Float64Tol = 1.0 / 4096.0;
   localparam real OctMax = 32767.0;
   // Fixed latencies: position phase, and attribute phase plus cone update
   localparam int unsigned PosLatency = EnCurv ? 32 : (EnAniso ? 30 : 26);
@@ -43,6 +44,8 @@ module tb_krl_geom_features #(
     NearEqual,
     Sliver,
     SliverCase,
+    Needle,
+    NeedleCase,
     NumKinds
   } kind_e;
 
@@ -311,6 +314,14 @@ module tb_krl_geom_features #(
     return uv;
   endfunction
 
+  function automatic fp32_t [2:0] xyz(fp32_t x, fp32_t y, fp32_t z);
+    fp32_t [2:0] v;
+    v[0] = x;
+    v[1] = y;
+    v[2] = z;
+    return v;
+  endfunction
+
   function automatic hit_t gen_hit(kind_e kind);
     hit_t h;
     vec_t center, u, t1, t2, dirs[3], p[3], d, e1, e2, c;
@@ -461,6 +472,65 @@ module tb_krl_geom_features #(
             '{32'hbb13308f, 32'h3a3c28d3}
         };
       end
+      Needle: begin
+        // Ordinary triangle with one UV coordinate 2^16 to 2^30 times the others. Half the
+        // directions run close to the line on which the large coordinate stays constant, where
+        // its share of the image cancels.
+        int big_vertex, big_coord, big_exp;
+        real sign, offset;
+        vec_t iso, across, side;
+        foreach (center[k]) center[k] = ($urandom_range(0, 1) == 0) ? 0.0 : rand_unit();
+        s = pow2(int'($urandom_range(0, 8)) - 4);
+        e1 = scale(rand_dir(), s);
+        e2 = scale(rand_dir(), s * (0.25 + real'($urandom_range(0, 100)) / 100.0));
+        p[0] = center;
+        p[1] = add(center, e1);
+        p[2] = add(center, e2);
+        for (int k = 0; k < 3; k++) h.pos.pos[k] = to_fp_vec(p[k]);
+        for (int k = 0; k < 3; k++) h.rec.nrm[k] = oct_encode(rand_dir());
+        big_vertex = $urandom_range(0, 2);
+        big_coord = $urandom_range(0, 1);
+        big_exp = $urandom_range(16, 30);
+        for (int k = 0; k < 3; k++) begin
+          for (int j = 0; j < 2; j++) h.rec.uv[k][j] = real_to_fp(rand_unit());
+        end
+        sign = ($urandom_range(0, 1) == 0) ? 1.0 : -1.0;
+        h.rec.uv[big_vertex][big_coord] =
+            real_to_fp(sign * pow2(big_exp) * (1.0 + 0.5 * rand_unit()));
+        e1 = exact_edge(h.pos, 1);
+        e2 = exact_edge(h.pos, 2);
+        c = unit(cross3(e1, e2));
+        iso = big_vertex == 0 ? sub(e2, e1) : (big_vertex == 1 ? e2 : e1);
+        iso = unit(sub(iso, scale(c, dot(c, iso))));
+        across = cross3(c, iso);
+        sign = ($urandom_range(0, 1) == 0) ? 1.0 : -1.0;
+        offset = sign * pow2(int'($urandom_range(0, 8)) - 4 - big_exp);
+        side = ($urandom_range(0, 1) == 0) ? unit(add(iso, scale(across, offset))) : tangent(c);
+        radius = pow2(-int'($urandom_range(0, 9))) * (1.0 + 0.9 * (rand_unit() + 1.0) / 2.0);
+        if (radius > 1.0) radius = 1.0;
+        sign = ($urandom_range(0, 1) == 0) ? 1.0 : -1.0;
+        d = add(scale(c, sign * $sqrt(1.0 - radius * radius)), scale(side, radius));
+        h.pos.dir = to_fp_vec(scale(d, pow2(int'($urandom_range(0, 8)) - 4)));
+      end
+      NeedleCase: begin
+        // A needle map on which FP32 weights alone turn the axis by 0.09
+        h.pos.pos[0] = xyz(32'hbda0d451, 32'hc8af8c0f, 32'h3d3d8e77);
+        h.pos.pos[1] = xyz(32'hbda34c0f, 32'h3d52b7b9, 32'h3d345b61);
+        h.pos.pos[2] = xyz(32'hbda0d6c4, 32'h3d446e0e, 32'h30025cbe);
+        h.pos.dir = xyz(32'h3f1c23c3, 32'hb9f4c41a, 32'h3c56220e);
+        h.pos.w = 32'h42782309;
+        h.pos.gamma = 32'hb90e9ba3;
+        h.pos.t = 32'h2ea6c475;
+        h.rec.uv[0][0] = 32'hcc49c0c4;
+        h.rec.uv[0][1] = 32'hc2d7e941;
+        h.rec.uv[1][0] = 32'h91f0a94e;
+        h.rec.uv[1][1] = 32'hb7a5734b;
+        h.rec.uv[2][0] = 32'hb96cc77c;
+        h.rec.uv[2][1] = 32'h004770e9;
+        h.rec.nrm = '0;
+        h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
+        h.status_in = KrlStOk;
+      end
       default: ;
     endcase
     return h;
@@ -531,6 +601,44 @@ module tb_krl_geom_features #(
     av = dd_add(dd_mul(dd_of(dv[0]), b1), dd_mul(dd_of(dv[1]), b2)).hi;
   endfunction
 
+  function automatic dd_vec_t dd_cross(dd_vec_t a, dd_vec_t b);
+    dd_vec_t r;
+    for (int k = 0; k < 3; k++) begin
+      r[k] = dd_add(dd_mul(a[(k+1)%3], b[(k+2)%3]), dd_neg(dd_mul(a[(k+2)%3], b[(k+1)%3])));
+    end
+    return r;
+  endfunction
+
+  // UV image of the projected direction from B1 = (d x e2).c and B2 = (e1 x d).c, in
+  // double-double, with the image formed as u1 B1 + u2 B2 - u0 B1 - u0 B2 from the FP32 UV
+  // values so that a large u0 costs nothing. With round_b set, B1 and B2 are first rounded to
+  // float64, which is all that a float64 model keeps of them.
+  function automatic void axis_triple(hit_t h, bit round_b, output real au, output real av);
+    dd_vec_t e1, e2, d, u, v, c;
+    dd_t b1, b2, image[2];
+    real uv[3];
+    e1 = dd_edge(h.pos, 1);
+    e2 = dd_edge(h.pos, 2);
+    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
+    u  = dd_cross(d, e2);
+    v  = dd_cross(e1, d);
+    c  = dd_cross(e1, e2);
+    b1 = dd_dot(u, c);
+    b2 = dd_dot(v, c);
+    if (round_b) begin
+      b1 = dd_of(b1.hi + b1.lo);
+      b2 = dd_of(b2.hi + b2.lo);
+    end
+    for (int j = 0; j < 2; j++) begin
+      for (int k = 0; k < 3; k++) uv[k] = fp_to_real(h.rec.uv[k][j]);
+      image[j] = dd_add(dd_mul(dd_of(uv[1]), b1), dd_mul(dd_of(uv[2]), b2));
+      image[j] = dd_add(image[j], dd_neg(dd_mul(dd_of(uv[0]), b1)));
+      image[j] = dd_add(image[j], dd_neg(dd_mul(dd_of(uv[0]), b2)));
+    end
+    au = image[0].hi;
+    av = image[1].hi;
+  endfunction
+
   int checked[NumKinds];
   int exact_checked = 0;
   real worst_gamma[NumKinds];
@@ -540,6 +648,50 @@ module tb_krl_geom_features #(
   real worst_axis = 0.0, worst_unit = 0.0;
   real worst_axis_kind[NumKinds];
   int status_seen[16];
+
+  int needle_checked = 0, needle_skipped = 0;
+  bit  needle_case_shown = 1'b0;
+  real worst_needle = 0.0;
+
+  // Needle maps are compared with the double-double direction, which we take as exact because
+  // its rounding of B1 and B2 lies more than 2^40 below a float64 one. A case is compared only
+  // where the direction from B1 and B2 rounded to float64 is within 2^-12 of it.
+  task automatic check_needle(hit_t h, real got_u, real got_v);
+    real eu, ev, elen, fu, fv, flen, err;
+    axis_triple(h, 1'b0, eu, ev);
+    axis_triple(h, 1'b1, fu, fv);
+    elen = $sqrt(eu * eu + ev * ev);
+    flen = $sqrt(fu * fu + fv * fv);
+    if (elen == 0.0 || flen == 0.0) begin
+      needle_skipped++;
+      return;
+    end
+    eu  = eu / elen;
+    ev  = ev / elen;
+    err = abs_real(fu / flen - eu);
+    if (abs_real(fv / flen - ev) > err) err = abs_real(fv / flen - ev);
+    if (h.kind == NeedleCase && !needle_case_shown) begin
+      needle_case_shown = 1'b1;
+      $display("  needle case: axis (%f, %f), exact (%f, %f), float64 off by %e", got_u, got_v, eu,
+               ev, err);
+      if (abs_real(eu + 1.0) > 1.0e-4 || abs_real(ev - 0.0001) > 1.0e-4) begin
+        fail($sformatf("needle case reference (%f, %f)", eu, ev));
+      end
+    end
+    if (err > Float64Tol) begin
+      needle_skipped++;
+      if (h.kind == NeedleCase) fail("needle case: float64 reference off the exact one");
+      return;
+    end
+    needle_checked++;
+    err = abs_real(got_u - eu);
+    if (abs_real(got_v - ev) > err) err = abs_real(got_v - ev);
+    if (err > worst_needle) worst_needle = err;
+    if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
+    if (err > AxisTol) begin
+      fail($sformatf("%s: axis (%f, %f) expected (%f, %f)", h.kind.name(), got_u, got_v, eu, ev));
+    end
+  endtask
 
   task automatic check_hit(hit_t h, krl_result_t r);
     vec_t e1, e2, q1, q2, d, n[3], dn1, dn2, sum_n, cvec, dp;
@@ -613,6 +765,7 @@ module tb_krl_geom_features #(
       if (r.axis_u != '0 || r.axis_v != '0) fail("axis on an error");
       if (r.lod_minor != regs.lod_max) fail("lod_minor on an error");
     end else if (r.status != KrlStOk) begin
+      if (h.kind == NeedleCase) fail($sformatf("needle case status %h", r.status));
       if (r.axis_u != 16'h4000 || r.axis_v != '0) fail("axis on a degenerate hit");
       if (r.lod_minor != r.lod) fail("lod_minor on a degenerate hit");
     end else begin
@@ -630,7 +783,9 @@ module tb_krl_geom_features #(
       if (err > AxisTol) fail($sformatf("axis length %f", glen));
       cvec = cross3(e1, e2);
       dp   = sub(d, scale(cvec, dot(d, cvec) / dot(cvec, cvec)));
-      if (h.kind == StraightOn) begin
+      if (h.kind inside {Needle, NeedleCase}) begin
+        if (norm(dp) >= pow2(-10) * norm(d)) check_needle(h, got_u, got_v);
+      end else if (h.kind == StraightOn) begin
         axis_straight++;
         if (r.axis_u != 16'h4000 || r.axis_v != '0) begin
           fail($sformatf("straight-on axis %h %h", r.axis_u, r.axis_v));
@@ -703,7 +858,9 @@ module tb_krl_geom_features #(
       end
       pos_valid <= 1'b0;
       if (drive_en && phase_q && $urandom_range(0, 3) != 0) begin
-        h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
+        // Extra needle maps in the anisotropic builds
+        if (EnAniso && $urandom_range(0, 3) == 0) h = gen_hit(Needle);
+        else h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
         h.tag = TagW'(sent);
         sent++;
         pos_valid <= 1'b1;
@@ -766,11 +923,16 @@ module tb_krl_geom_features #(
         "  axis: %0d compared, worst %.6f (%.3f x 2^-10), length worst %.6f over %0d, %0d straight-on",
         axis_checked, worst_axis, worst_axis * 1024.0, worst_unit, axis_unit_checked,
         axis_straight);
+    if (EnAniso) begin
+      $display("  needle maps: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
+               needle_checked, worst_needle, worst_needle * 1024.0, needle_skipped);
+    end
     for (int k = 0; k < 16; k++)
     if (status_seen[k] != 0) $display("  status %h: %0d", k, status_seen[k]);
     if (EnCurv && kappa_sign_wrong != 0) fail("sphere curvature with the wrong sign");
     if (EnAniso && (axis_checked == 0 || axis_straight == 0)) fail("axis not checked");
     if (EnAniso && (checked[Sliver] == 0 || checked[SliverCase] == 0)) fail("slivers not checked");
+    if (EnAniso && needle_checked == 0) fail("needle maps not checked");
     if (attr_sent.size() != 0 || pos_sent.size() != 0) fail("results missing at the end");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
