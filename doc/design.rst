@@ -255,10 +255,16 @@ B2 = (e1 × d)·c, the triple-product form of the barycentric weights. The Gram
 form (d·e1)(e2·e2) − (d·e2)(e1·e2) cancels badly on thin triangles, and even
 the triple products need both factors carried as high and low FP32 pairs,
 because a thin world triangle with an ordinary UV map magnifies any error
-across the triangle by one over the sine of its angle. The weights are scaled
-by a power of two so that the larger lies in [1, 2), and the attribute phase
-maps them through the UV edges with one rounding and normalizes the result
-with one reciprocal square root.
+across the triangle by one over the sine of its angle. A nearly singular UV
+map magnifies the error of the weights themselves, so we keep each weight as
+the rounded sum and a low part, the exact remainder rounded once. For example,
+a map with u0 near −5·10^7 and the other coordinates near 10^-4 would turn the
+axis by 0.09 if the weights were rounded to FP32 alone. Both
+parts of both weights are scaled by the same power of two, so that the larger
+high part lies in [1, 2), and all four go into the cone table. The attribute
+phase forms each image component as u1·B1 + u2·B2 − u0·B1 − u0·B2 from the
+record's UV values and both parts of the weights, eight products with one
+rounding, and normalizes the result with one reciprocal square root.
 
 Cone update and reorder buffer
 ==============================
@@ -306,7 +312,7 @@ RAMs
 ====
 
 A per-tag row holds only what the build uses. The cone table row is a base
-group of 183 bits, plus 288 bits of curvature operands and 64 bits of
+group of 183 bits, plus 288 bits of curvature operands and 128 bits of
 major-axis weights in builds with those features. The reorder-buffer row is 82
 bits, plus 46 bits of minor level and major axis in builds with the
 anisotropic footprint. ``krl_pkg`` packs the groups of a build into the row and
@@ -322,9 +328,9 @@ unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
      - Minimal build
      - Form
    * - Cone table
-     - 128 x 535
+     - 128 x 599
      - 128 x 183
-     - 9 and 3 register-file macros
+     - 10 and 3 register-file macros
    * - Record buffer
      - 128 x 256 and 128 x 32
      - 128 x 192
