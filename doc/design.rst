@@ -206,12 +206,62 @@ one ``krl_fp_sop_sum``:
   and registers them with the exponent sum, the sign and the count of trailing
   zeros.
 * ``krl_fp_sop_sum`` is stages 2 to 6. It joins each pair of partial products
-  into the exact product, aligns every product under the largest in a window
-  of 48 to 96 bits, compresses them in carry-save form, adds, normalizes and
-  rounds once to nearest even. Bits that fall below the window are kept as a
-  sticky bit. When the products inside the window cancel exactly, the sum
-  returns zero even if a product lay wholly below the window, so the single
-  rounding holds only while the result is not lost to such a cancellation.
+  into the exact product, aligns every product under the one with the largest
+  exponent sum in a window of ``WinW`` bits (48 to 96), compresses them in
+  carry-save form, adds, normalizes and rounds once to nearest even. With
+  ``HasLow`` set it adds a stage 7, which rounds what the first rounding left
+  out and returns it as ``res_lo_o`` one cycle after ``res_o``. Without it
+  ``res_lo_o`` is zero and no logic is built for it.
+
+The window's last place is u = 2^(Ea + Eb + 2 − WinW), where Ea and Eb are
+the unbiased exponents of the two factors with the largest exponent sum. A
+product that has a bit set below u loses bits. We floor every such product to
+a multiple of u, whatever its sign, so with k products losing bits the window
+sum S lies below the exact sum E by less than k·u. The outputs follow from k
+and S:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - ``res_o``
+     - ``res_lo_o``
+   * - k = 0
+     - E rounded once to nearest even
+     - E − ``res_o`` rounded once to nearest even
+   * - k ≥ 2 and −(k − 1)·u ≤ S < 0
+     - +0
+     - +0
+   * - any other k ≥ 1
+     - S + u/2 rounded to nearest even, but kept in whole units of u below
+       2^24·u (S for S ≥ 0, S + u for S < 0)
+     - (S + u/2) − ``res_o`` under the same rule as ``res_o``
+
+In every case a result below 2^-126 is flushed to a zero of its sign, and
+one that rounds to 2^128 or more saturates to infinity, with ``res_lo_o``
+zero. A zero sum and an exact ``res_o`` give a ``res_lo_o`` of +0.
+
+This gives the guarantees that the rest of the block relies on, for every
+parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
+``PowerOfTwoB``):
+
+* An exactly zero sum returns +0 on both outputs, however many products lost
+  bits and whether they cancel in pairs or not.
+* With no lost products both outputs are correctly rounded. With one lost
+  product they still are wherever \|E\| is at least 2^24·u.
+* Otherwise ``res_o`` is within k·u plus half its own ulp of E, and a zero
+  ``res_o`` means \|E\| < k·u (u when k is 1).
+
+The zero band is what makes the first guarantee hold. Flooring turns a
+product and its exact negative into −u, so the cross product of two equal
+high and low edges, whose eight products cancel in four pairs, comes out as
+a few units of u below zero. Products that do not pair up can do the same
+whenever their lost parts add up to whole units. We cannot tell an exact zero
+from a sum a fraction of a unit away without a second accumulator for the
+lost bits, so stage 3 counts the lost products and stage 5 returns zero for
+the whole band, next to the leading-zero count. Nothing else changes, so a
+sum with at most one lost product behaves as before.
 
 We split the operator this way because the sets of 8 to 11 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The

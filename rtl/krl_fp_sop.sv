@@ -1,16 +1,11 @@
 // FP32 sum of signed products with one rounding
 //
-// Every product is formed exactly and aligned to the largest one in a window of
-// WinW bits below its leading bit. The aligned terms are added in carry-save
-// form, and the sum is normalized and rounded once to nearest even. Bits that
-// fall below the window are kept as a sticky bit, so the result is correctly
-// rounded whenever at most one term loses bits; otherwise it is off by at most
-// NumTerms window units before rounding. The exception is a window sum that
-// cancels exactly, which returns zero even when a product lay below the
-// window. With PowerOfTwoB set, every b must be a
-// power of two, and its fraction is taken as zero so that no multiplier is built.
-// With HasLow set, what the rounding left out is rounded once more and returned as
-// res_lo_o one cycle after res_o.
+// Every product is formed exactly, aligned under the one with the largest exponent sum in a
+// window of WinW bits, and the sum is rounded once to nearest even. A product that reaches
+// below the window is floored to its last place, and a sum that could then hide an exact zero
+// is returned as zero. With PowerOfTwoB set, every b must be a power of two and no multiplier
+// is built. With HasLow set, the rounding error is rounded once more and comes out as res_lo_o
+// one cycle after res_o.
 module krl_fp_sop
   import krl_pkg::*;
 #(

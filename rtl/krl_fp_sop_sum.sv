@@ -1,9 +1,10 @@
-// Stages 2 to 6 of krl_fp_sop: alignment, carry-save sum, normalize and round
+// Stages 2 to 7 of krl_fp_sop: alignment, carry-save sum, normalize, round and low part
 //
 // We take the registered partial products and exponent sums of every term from
 // krl_fp_sop_term, form the exact products and shift each one below the largest
 // exponent in a window of WinW bits. The aligned terms and the carries of the
 // negated ones are compressed to two rows, added, normalized and rounded once.
+// With HasLow set, stages 6 and 7 round the residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
@@ -98,10 +99,11 @@ module krl_fp_sop_sum
   // rounded toward minus infinity, and the sticky bit means slightly more.
   logic [NumTerms-1:0][SumW-1:0] term_row;
   logic [NumTerms-1:0] lost;
-  logic [CountW-1:0] carry_count;
+  logic [CountW-1:0] carry_count, lost_count;
 
   always_comb begin
     carry_count = '0;
+    lost_count  = '0;
     for (int i = 0; i < NumTerms; i++) begin
       logic [  WinW-1:0] aligned;
       logic [ShiftW-1:0] shift;
@@ -112,6 +114,7 @@ module krl_fp_sop_sum
           (s2_shift_q[i] > Fp32ExpSumW'(WinW - Fp32ProdW) + Fp32ExpSumW'(s2_zeros_q[i]));
       term_row[i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
       carry_count += CountW'(s2_sign_q[i] && !lost[i]);
+      lost_count += CountW'(lost[i]);
     end
   end
 
@@ -155,12 +158,14 @@ module krl_fp_sop_sum
 
   logic [SumW-1:0] s3_row_a_q, s3_row_b_q;
   logic s3_sticky_q;
+  logic [CountW-1:0] s3_lost_count_q;
   logic [Fp32ExpSumW-1:0] s3_exp_max_q;
 
   always_ff @(posedge clk_i) begin
-    s3_row_a_q   <= g_csa_level[CsaLevels].rows[0];
-    s3_row_b_q   <= g_csa_level[CsaLevels].rows[1];
-    s3_sticky_q  <= |lost;
+    s3_row_a_q <= g_csa_level[CsaLevels].rows[0];
+    s3_row_b_q <= g_csa_level[CsaLevels].rows[1];
+    s3_sticky_q <= |lost;
+    s3_lost_count_q <= lost_count;
     s3_exp_max_q <= s2_exp_max_q;
   end
 
@@ -179,6 +184,7 @@ module krl_fp_sop_sum
 
   logic [AbsW-1:0] s4_mag_q;
   logic s4_sign_q, s4_sticky_q;
+  logic [CountW-1:0] s4_zero_span_q;
   logic [Fp32ExpSumW-1:0] s4_exp_max_q;
 
   always_ff @(posedge clk_i) begin
@@ -191,10 +197,20 @@ module krl_fp_sop_sum
     end
     s4_sign_q    <= negative;
     s4_sticky_q  <= s3_sticky_q;
+    s4_zero_span_q <= s3_lost_count_q - CountW'(1);
     s4_exp_max_q <= s3_exp_max_q;
   end
 
-  // Stage 5: normalize
+  // Stage 5: normalize and zero band
+  // Each product that lost bits was floored, so k of them leave the exact sum up to k window
+  // units above the window sum. A negative window sum within k - 1 units of zero can thus
+  // hide an exact zero, and we return zero for every such sum. A magnitude of 0 already
+  // covers the sums 0 and -1.
+  logic near_zero;
+
+  assign near_zero = s4_sign_q && s4_sticky_q && s4_mag_q[AbsW-1:CountW] == '0
+      && s4_mag_q[CountW-1:0] < s4_zero_span_q;
+
   logic [AbsCountW-1:0] mag_zeros;
 
   krl_fp_lzc #(
@@ -216,7 +232,7 @@ module krl_fp_sop_sum
                  + krl_fp_exp_t'(Fp32ProdW - 2 * Fp32FracW);
     s5_sign_q <= s4_sign_q;
     s5_sticky_q <= s4_sticky_q;
-    s5_zero_q <= s4_mag_q == '0;
+    s5_zero_q <= s4_mag_q == '0 || near_zero;
   end
 
   // Stage 6: round and pack

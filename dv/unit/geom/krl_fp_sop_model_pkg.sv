@@ -33,6 +33,7 @@ package krl_fp_sop_model_pkg;
 
   // Exact signed product at the model scale
   function automatic exact_t product(logic [31:0] a, logic [31:0] b, bit neg);
+    /* verilator no_inline_task */
     exact_t p;
     if (is_zero_operand(a) || is_zero_operand(b)) return '0;
     p = exact_t'({1'b1, a[22:0]}) * exact_t'({1'b1, b[22:0]});
@@ -41,6 +42,7 @@ package krl_fp_sop_model_pkg;
   endfunction
 
   function automatic int bit_length(exact_t x);
+    /* verilator no_inline_task */
     for (int i = ExactW - 1; i >= 0; i--) begin
       if (x[i]) return i + 1;
     end
@@ -51,6 +53,7 @@ package krl_fp_sop_model_pkg;
   // even. Sticky means the true magnitude lies strictly inside the next unit. A magnitude
   // that needs fewer than 24 bits is kept as it is, so a sticky unit is then dropped.
   function automatic rounded_t round_units(bit sign, exact_t magnitude, bit sticky, int unit_log2);
+    /* verilator no_inline_task */
     rounded_t r;
     int length, exponent;
     exact_t mant, rest;
@@ -88,6 +91,7 @@ package krl_fp_sop_model_pkg;
 
   // A window value held as a whole part and a flag for a fraction strictly between 0 and 1
   function automatic rounded_t round_window(exact_t whole, bit fraction, int unit_log2);
+    /* verilator no_inline_task */
     exact_t magnitude;
     if (whole >= 0) return round_units(1'b0, whole, fraction, unit_log2);
     magnitude = -whole;
@@ -106,6 +110,7 @@ package krl_fp_sop_model_pkg;
   // Low part of a result: the value minus the result, as a whole part and fraction flag
   function automatic logic [31:0] low_part(logic [31:0] res, rounded_t rounded, exact_t whole,
                                            bit fraction, int unit_log2);
+    /* verilator no_inline_task */
     exact_t residual;
     rounded_t low;
     if (fp_is_zero(res)) return res;
@@ -122,6 +127,7 @@ package krl_fp_sop_model_pkg;
   // returns zero: one unit per lost product beyond the first, or at least one.
   function automatic sop_model_t sop_model(logic [31:0] a[], logic [31:0] b[], bit neg[],
                                            int unsigned win_w, bit zero_span_grows);
+    /* verilator no_inline_task */
     sop_model_t m;
     exact_t p, unit_mask, whole_low;
     int exp_max, span;

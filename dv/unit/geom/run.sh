@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Build and run the geometry unit testbenches: the base operators and phases,
-# then the curvature and anisotropy features in every switch combination
+# Build and run the geometry unit testbenches: the base operators and phases, the
+# sum-of-products operator against its exact model, then the curvature and anisotropy
+# features in every switch combination
 set -euo pipefail
 out=${1:-build/unit/geom}
-benches=${BENCHES:-"base a0_c0 a1_c0 a0_c1 a1_c1"}
+benches=${BENCHES:-"base sop a0_c0 a1_c0 a0_c1 a1_c1"}
 mkdir -p "$out"
 
 rtl="rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_two_diff.sv rtl/krl_fp_sop_term.sv
@@ -22,6 +23,12 @@ build_base() {
     dv/unit/geom/tb_krl_geom.sv >"$out/build.log" 2>&1
 }
 
+build_sop() {
+  verilator $flags -CFLAGS -O1 -Mdir "$out/sop" --top-module tb_krl_fp_sop \
+    rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_sop_term.sv rtl/krl_fp_sop_sum.sv rtl/krl_fp_sop.sv \
+    dv/unit/geom/krl_fp_sop_model_pkg.sv dv/unit/geom/tb_krl_fp_sop.sv >"$out/sop.build.log" 2>&1
+}
+
 # The feature builds are large, so they are compiled without C++ optimization
 # and run fewer hits.
 build_features() {
@@ -36,6 +43,7 @@ pids=()
 for bench in $benches; do
   case $bench in
     base) build_base & ;;
+    sop) build_sop & ;;
     a1_c1) build_features 1 1 3000 & ;;
     *) build_features "${bench:1:1}" "${bench:4:1}" 2000 & ;;
   esac
@@ -58,6 +66,11 @@ for bench in $benches; do
     "$out/obj/Vtb_krl_geom" +verilator+rand+reset+2 +verilator+seed+101 \
       +verilator+coverage+file+"$out/base_seed101.dat" | tee "$out/run_seed101.log"
     grep -q '^PASS' "$out/run_seed101.log" || status=1
+    continue
+  fi
+  if [ "$bench" = sop ]; then
+    "$out/sop/Vtb_krl_fp_sop" +verilator+coverage+file+"$out/sop.dat" | tee "$out/sop.log" || true
+    grep -q '^PASS' "$out/sop.log" || { echo "FAIL: sop"; status=1; }
     continue
   fi
   "$out/features_$bench/Vtb_krl_geom_features" +verilator+coverage+file+"$out/features_$bench.dat" |

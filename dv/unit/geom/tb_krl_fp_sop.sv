@@ -48,18 +48,21 @@ module tb_krl_fp_sop;
 
   // Operands
   function automatic logic [31:0] make_fp(bit sign, int exponent, logic [22:0] frac);
+    /* verilator no_inline_task */
     if (exponent < -126) return {sign, 31'h0};
     if (exponent > 127) exponent = 127;
     return {sign, 8'(exponent + 127), frac};
   endfunction
 
   function automatic logic [31:0] rand_fp(int exp_min, int exp_max);
+    /* verilator no_inline_task */
     return make_fp(1'($urandom), exp_min + int'($urandom_range(0, exp_max - exp_min)),
                    23'($urandom));
   endfunction
 
   // Few fraction bits now and then, so that products end inside the window more often
   function automatic logic [31:0] rand_operand(int exp_min, int exp_max);
+    /* verilator no_inline_task */
     logic [31:0] x;
     x = rand_fp(exp_min, exp_max);
     if ($urandom_range(0, 3) == 0) x[22:0] = x[22:0] & ~23'((1 << $urandom_range(0, 23)) - 1);
@@ -70,6 +73,7 @@ module tb_krl_fp_sop;
   // returns how many terms it used, and leaves the rest of the value in remainder.
   function automatic vector_t split_value(vector_t v, exact_t value, int first, int last,
                                           output int used, output exact_t remainder);
+    /* verilator no_inline_task */
     int length, lead, scale;
     exact_t magnitude, part, mant;
     bit sign;
@@ -96,6 +100,7 @@ module tb_krl_fp_sop;
   // Exact high and low parts of a - b
   function automatic void two_diff_exact(logic [31:0] a, logic [31:0] b, output logic [31:0] hi,
                                          output logic [31:0] lo);
+    /* verilator no_inline_task */
     logic [31:0] ops_a[], ops_b[];
     bit ops_neg[];
     sop_model_t m;
@@ -112,6 +117,7 @@ module tb_krl_fp_sop;
   function automatic vector_t cross_component(vector_t v, logic [1:0][31:0] p,
                                               logic [1:0][31:0] q, logic [1:0][31:0] r,
                                               logic [1:0][31:0] s, bit low);
+    /* verilator no_inline_task */
     logic [31:0] eight_a[], eight_b[];
     bit eight_neg[];
     sop_model_t m;
@@ -134,6 +140,7 @@ module tb_krl_fp_sop;
 
   // Triangle with p1 = p2 or nearly so, far above a tiny vertex p0
   function automatic vector_t cross_case(vector_t v, bit issue, bit low);
+    /* verilator no_inline_task */
     logic [2:0][31:0] near_vertex, far_first, far_second;
     logic [2:0][1:0][31:0] e1, e2;
     int axis, scale;
@@ -158,8 +165,123 @@ module tb_krl_fp_sop;
                            low);
   endfunction
 
+  function automatic vector_t empty_vector(int terms);
+    /* verilator no_inline_task */
+    vector_t v;
+    v.a = new[terms];
+    v.b = new[terms];
+    v.neg = new[terms];
+    v.kind = -1;
+    for (int i = 0; i < terms; i++) begin
+      v.a[i] = 32'h0;
+      v.b[i] = 32'h3f80_0000;
+      v.neg[i] = 1'b0;
+    end
+    return v;
+  endfunction
+
+  // Directed lists, placed against the set's window. A large pair L - L fixes the window, so
+  // its last place is 2^(62 - WinW), and the small products that follow lie across or below
+  // it. Index 0 to 5 are the issue-style cross products, 6 onward the small groups. A list
+  // that does not fit the set comes back with kind -1.
+  localparam int unsigned NumDirected = 14;
+
+  function automatic vector_t directed_vector(int terms, int unsigned win_w, int index);
+    /* verilator no_inline_task */
+    vector_t v;
+    int unit, first;
+    v = empty_vector(terms);
+    unit = 62 - int'(win_w);
+    if (index < 6) begin
+      if (terms < 8 || (index >= 3 && terms < 9)) return v;
+      v = cross_case(v, 1'b1, index >= 3);
+      v.kind = 100 + index;
+      return v;
+    end
+    if (terms < 2) return v;
+    v.a[0] = make_fp(1'b0, 30, 23'h40_0000);
+    v.b[0] = make_fp(1'b0, 30, 23'h20_0000);
+    v.a[1] = v.a[0];
+    v.b[1] = v.b[0];
+    v.neg[1] = 1'b1;
+    first = 2;
+    v.kind = 100 + index;
+    case (index)
+      // one pair wholly below the window
+      6: begin
+        if (terms < 4) v.kind = -1;
+        v.a[2] = make_fp(1'b0, unit - 10, 23'h12_3457);
+        v.a[3] = v.a[2];
+        v.neg[3] = 1'b1;
+      end
+      // two pairs across the window's last place
+      7: begin
+        if (terms < 6) v.kind = -1;
+        v.a[2] = make_fp(1'b0, unit + 5, 23'h00_0001);
+        v.a[3] = v.a[2];
+        v.neg[3] = 1'b1;
+        v.a[4] = make_fp(1'b1, unit + 3, 23'h55_5555);
+        v.b[4] = make_fp(1'b0, 0, 23'h2a_aaab);
+        v.a[5] = v.a[4];
+        v.b[5] = v.b[4];
+        v.neg[5] = 1'b1;
+      end
+      // no pairs: 3 - 1 - 2 units of 2^(unit - 20)
+      8: begin
+        if (terms < 5) v.kind = -1;
+        v.a[2] = make_fp(1'b0, unit - 19, 23'h40_0000);
+        v.a[3] = make_fp(1'b1, unit - 20, 23'h0);
+        v.a[4] = make_fp(1'b1, unit - 19, 23'h0);
+      end
+      // no pairs, across the last place: x y - (x y split into two FP32 parts)
+      9: begin
+        if (terms < 5) v.kind = -1;
+        v.a[2] = make_fp(1'b0, unit + 10, 23'h7f_ffff);
+        v.b[2] = make_fp(1'b0, 0, 23'h7f_fffd);
+        // (2 - 2^-23)(2 - 3 2^-23) = 4 - 5 2^-22 + 3 2^-46, exact in two parts
+        v.a[3] = make_fp(1'b1, unit + 11, 23'h7f_fffb);
+        v.a[4] = make_fp(1'b1, unit + 10 + 1 - 45, 23'h40_0000);
+      end
+      // four pairs, all below the window, and an odd one out
+      10: begin
+        if (terms < 11) v.kind = -1;
+        for (int i = 2; i + 1 < 10; i += 2) begin
+          v.a[i] = make_fp(i % 4 == 0, unit - i, 23'(32'h1234_5 * i));
+          v.b[i] = make_fp(1'b0, -3, 23'(32'h7654_3 * i));
+          v.a[i+1] = v.a[i];
+          v.b[i+1] = v.b[i];
+          v.neg[i+1] = 1'b1;
+        end
+      end
+      // a pair whose sum is not zero: the smallest products are a unit apart
+      11: begin
+        if (terms < 4) v.kind = -1;
+        v.a[2] = make_fp(1'b0, unit - 10, 23'h12_3457);
+        v.a[3] = make_fp(1'b0, unit - 10, 23'h12_3456);
+        v.neg[3] = 1'b1;
+      end
+      // everything below a window of its own: same as 8 without the large pair
+      12: begin
+        if (terms < 3) v.kind = -1;
+        v.a[0] = make_fp(1'b0, unit - 19, 23'h40_0000);
+        v.a[1] = make_fp(1'b1, unit - 20, 23'h0);
+        v.neg[1] = 1'b0;
+        v.b[1] = 32'h3f80_0000;
+        v.a[2] = make_fp(1'b1, unit - 19, 23'h0);
+      end
+      // the sum -1 unit of one lost product: the band of a single loss
+      13: begin
+        if (terms < 3) v.kind = -1;
+        v.a[2] = make_fp(1'b1, unit - 10, 23'h0);
+      end
+      default: v.kind = -1;
+    endcase
+    return v;
+  endfunction
+
   // Operand lists
   function automatic vector_t gen_vector(int terms, int unsigned win_w, bit power_b);
+    /* verilator no_inline_task */
     vector_t v;
     int base_a, base_b, spread, half, used, i;
     exact_t sum, rest;
@@ -213,6 +335,8 @@ module tb_krl_fp_sop;
         end
         for (i = half; i < terms; i++) v.a[i] = 32'h0;
         v = split_value(v, -sum, half, terms - 1, used, rest);
+        // now and then a last part one unit off, which leaves a tiny sum
+        if (used > 0 && $urandom_range(0, 3) == 0) v.a[half+used-1] ^= 32'h1;
         // keep one large cancelling pair in front when there is room
         if (rest == 0 && half + used + 2 <= terms && $urandom_range(0, 1) == 1) begin
           v.a[half+used] = rand_fp(base_a + 20, base_a + 60);
@@ -269,7 +393,7 @@ module tb_krl_fp_sop;
     if (power_b) begin
       for (i = 0; i < terms; i++) v.b[i][22:0] = '0;
     end
-    v.model = sop_model(v.a, v.b, v.neg, win_w, 1'b0);
+    v.model = sop_model(v.a, v.b, v.neg, win_w, 1'b1);
     return v;
   endfunction
 
@@ -278,11 +402,18 @@ module tb_krl_fp_sop;
   int exact_zeros[NumSets];
   int lost_zeros[NumSets];
   int lost_counts[NumSets][4];
+  int directed[NumSets];
+  int zero_bands[NumSets];
 
   task automatic check_res(int set, vector_t v, logic [31:0] got);
     sop_model_t m;
     m = v.model;
     checked[set]++;
+    if (v.kind >= 100) directed[set]++;
+    if (m.lost > 0 && m.exact != 0 && m.res == 32'h0
+        && magnitude_of(m.exact) >= (exact_t'(1) <<< (ScaleLog2 - 126))) begin
+      zero_bands[set]++;
+    end
     lost_counts[set][m.lost > 2 ? 3 : m.lost]++;
     if (got !== m.res) begin
       fail($sformatf("set %0d kind %0d res: got %h expected %h lost %0d a%s b%s", set, v.kind,
@@ -298,7 +429,31 @@ module tb_krl_fp_sop;
       fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got,
                      m.exact_res));
     end
+    if (m.lost == 1 && magnitude_of(m.exact) >= (exact_t'(1) <<< (m.unit_log2 + 24))
+        && got !== m.exact_res) begin
+      fail($sformatf("set %0d: one lost product, got %h, exact sum rounds to %h", set, got,
+                     m.exact_res));
+    end
+    if (m.lost > 0 && !within_bound(got, m)) begin
+      fail($sformatf("set %0d kind %0d: %h is %0d lost units or more from the exact sum", set,
+                     v.kind, got, m.lost));
+    end
   endtask
+
+  // A result with lost products lies less than k window units plus half its ulp from the
+  // exact sum, and a zero one less than k units (one when k is 1) unless it was flushed.
+  function automatic bit within_bound(logic [31:0] got, sop_model_t m);
+    /* verilator no_inline_task */
+    exact_t value, bound, tiny;
+    tiny = exact_t'(1) <<< (ScaleLog2 - 126);
+    bound = exact_t'(m.lost) <<< m.unit_log2;
+    if (got[30:23] == 8'hff) return magnitude_of(m.exact) >= (exact_t'(1) <<< (ScaleLog2 + 127));
+    if (got[30:23] == 8'h00) return magnitude_of(m.exact) < bound || magnitude_of(m.exact) < tiny;
+    value = exact_t'({1'b1, got[22:0]}) <<< (int'(got[30:23]) - 150 + ScaleLog2);
+    if (got[31]) value = -value;
+    bound += exact_t'(1) <<< (int'(got[30:23]) - 151 + ScaleLog2);
+    return magnitude_of(value - m.exact) < bound;
+  endfunction
 
   task automatic check_low(int set, vector_t v, logic [31:0] got);
     sop_model_t m;
@@ -325,6 +480,7 @@ module tb_krl_fp_sop;
     logic [Terms-1:0] neg;
     logic [31:0] res, res_lo;
     vector_t pending[$], low_pending[$];
+    int directed_index = 0;
 
     krl_fp_sop #(
         .NumTerms   (Terms),
@@ -350,7 +506,16 @@ module tb_krl_fp_sop;
         low_pending.push_back(v);
       end
       if (cycle < NumCycles) begin
-        v = gen_vector(Terms, SetWin[s], SetPowerOfTwo[s]);
+        v.kind = -1;
+        while (directed_index < NumDirected && v.kind < 0) begin
+          v = directed_vector(Terms, SetWin[s], directed_index);
+          directed_index++;
+          if (v.kind >= 0 && SetPowerOfTwo[s]) begin
+            for (int i = 0; i < Terms; i++) v.b[i][22:0] = '0;
+          end
+          if (v.kind >= 0) v.model = sop_model(v.a, v.b, v.neg, SetWin[s], 1'b1);
+        end
+        if (v.kind < 0) v = gen_vector(Terms, SetWin[s], SetPowerOfTwo[s]);
         for (int i = 0; i < Terms; i++) begin
           a[i]   <= v.a[i];
           b[i]   <= v.b[i];
@@ -366,10 +531,12 @@ module tb_krl_fp_sop;
     void'($value$plusargs("max_shown=%d", max_shown));
     wait (cycle == NumCycles + 10);
     for (int s = 0; s < NumSets; s++) begin
-      $display("set %2d (%2d terms, window %2d%s): %0d checked, lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, exact zeros %0d (%0d with lost bits)",
-               s, SetTerms[s], SetWin[s], SetPowerOfTwo[s] ? ", b powers of two" : "", checked[s],
-               lost_counts[s][0], lost_counts[s][1], lost_counts[s][2], lost_counts[s][3],
-               exact_zeros[s], lost_zeros[s]);
+      $write("set %2d (%2d terms, window %2d%s): %0d checked (%0d directed), ", s, SetTerms[s],
+             SetWin[s], SetPowerOfTwo[s] ? ", b powers of two" : "", checked[s], directed[s]);
+      $write("lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, ", lost_counts[s][0],
+             lost_counts[s][1], lost_counts[s][2], lost_counts[s][3]);
+      $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
+               exact_zeros[s], lost_zeros[s], zero_bands[s]);
     end
     if (errors == 0) $display("PASS krl_fp_sop: exact model");
     else $display("FAIL krl_fp_sop: %0d errors", errors);
