@@ -1,27 +1,26 @@
 // FP32 sum of signed products with one rounding
 //
-// Every product is formed exactly and aligned to the largest one in a window of
-// WinW bits below its leading bit. The aligned terms are added in carry-save
-// form, and the sum is normalized and rounded once to nearest even. Bits that
-// fall below the window are kept as a sticky bit, so the result is correctly
-// rounded whenever at most one term loses bits; otherwise it is off by at most
-// NumTerms window units before rounding. The exception is a window sum that
-// cancels exactly, which returns zero even when a product lay below the
-// window. With PowerOfTwoB set, every b must be a
-// power of two, and its fraction is taken as zero so that no multiplier is built.
+// Every product is formed exactly, aligned under the one with the largest exponent sum in a
+// window of WinW bits, and the sum is rounded once to nearest even. A product that reaches
+// below the window is floored to its last place, and a sum that could then hide an exact zero
+// is returned as zero. With PowerOfTwoB set, every b must be a power of two and no multiplier
+// is built. With HasLow set, the rounding error is rounded once more and comes out as res_lo_o
+// one cycle after res_o.
 module krl_fp_sop
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
     parameter int unsigned WinW = 96,
     parameter int unsigned Latency = 6,
-    parameter bit PowerOfTwoB = 1'b0
+    parameter bit PowerOfTwoB = 1'b0,
+    parameter bit HasLow = 1'b0
 ) (
     input  logic                 clk_i,
     input  fp32_t [NumTerms-1:0] a_i,
     input  fp32_t [NumTerms-1:0] b_i,
     input  logic  [NumTerms-1:0] neg_i,
-    output fp32_t                res_o
+    output fp32_t                res_o,
+    output fp32_t                res_lo_o
 );
 
   localparam int unsigned Stages = 6;
@@ -53,7 +52,8 @@ module krl_fp_sop
   // Sum, normalize and round
   krl_fp_sop_sum #(
       .NumTerms(NumTerms),
-      .WinW    (WinW)
+      .WinW    (WinW),
+      .HasLow  (HasLow)
   ) u_sum (
       .clk_i    (clk_i),
       .part_lo_i(s1_part_lo_q),
@@ -62,7 +62,8 @@ module krl_fp_sop
       .zeros_i  (s1_zeros_q),
       .sign_i   (s1_sign_q),
       .nonzero_i(s1_nonzero_q),
-      .res_o    (res_o)
+      .res_o    (res_o),
+      .res_lo_o (res_lo_o)
   );
 
   // The instance states the latency that its schedule expects.

@@ -1,14 +1,16 @@
-// Stages 2 to 6 of krl_fp_sop: alignment, carry-save sum, normalize and round
+// Stages 2 to 7 of krl_fp_sop: alignment, carry-save sum, normalize, round and low part
 //
 // We take the registered partial products and exponent sums of every term from
 // krl_fp_sop_term, form the exact products and shift each one below the largest
 // exponent in a window of WinW bits. The aligned terms and the carries of the
 // negated ones are compressed to two rows, added, normalized and rounded once.
+// With HasLow set, stages 6 and 7 round the residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
-    parameter int unsigned WinW = 96
+    parameter int unsigned WinW = 96,
+    parameter bit HasLow = 1'b0
 ) (
     input  logic                                     clk_i,
     input  logic  [NumTerms-1:0][     Fp32PartW-1:0] part_lo_i,
@@ -17,7 +19,8 @@ module krl_fp_sop_sum
     input  logic  [NumTerms-1:0][Fp32ProdZerosW-1:0] zeros_i,
     input  logic  [NumTerms-1:0]                     sign_i,
     input  logic  [NumTerms-1:0]                     nonzero_i,
-    output fp32_t                                    res_o
+    output fp32_t                                    res_o,
+    output fp32_t                                    res_lo_o
 );
 
   localparam int unsigned ShiftW = $clog2(WinW + 1);
@@ -96,19 +99,22 @@ module krl_fp_sop_sum
   // rounded toward minus infinity, and the sticky bit means slightly more.
   logic [NumTerms-1:0][SumW-1:0] term_row;
   logic [NumTerms-1:0] lost;
-  logic [CountW-1:0] carry_count;
+  logic [CountW-1:0] carry_count, lost_count;
 
   always_comb begin
     carry_count = '0;
+    lost_count  = '0;
     for (int i = 0; i < NumTerms; i++) begin
       logic [  WinW-1:0] aligned;
       logic [ShiftW-1:0] shift;
-      shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW)) ? ShiftW'(WinW) : ShiftW'(s2_shift_q[i]);
+      shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
+          : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
       lost[i] = s2_nonzero_q[i] &&
           (s2_shift_q[i] > Fp32ExpSumW'(WinW - Fp32ProdW) + Fp32ExpSumW'(s2_zeros_q[i]));
       term_row[i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
       carry_count += CountW'(s2_sign_q[i] && !lost[i]);
+      lost_count += CountW'(lost[i]);
     end
   end
 
@@ -152,12 +158,14 @@ module krl_fp_sop_sum
 
   logic [SumW-1:0] s3_row_a_q, s3_row_b_q;
   logic s3_sticky_q;
+  logic [CountW-1:0] s3_lost_count_q;
   logic [Fp32ExpSumW-1:0] s3_exp_max_q;
 
   always_ff @(posedge clk_i) begin
-    s3_row_a_q   <= g_csa_level[CsaLevels].rows[0];
-    s3_row_b_q   <= g_csa_level[CsaLevels].rows[1];
-    s3_sticky_q  <= |lost;
+    s3_row_a_q <= g_csa_level[CsaLevels].rows[0];
+    s3_row_b_q <= g_csa_level[CsaLevels].rows[1];
+    s3_sticky_q <= |lost;
+    s3_lost_count_q <= lost_count;
     s3_exp_max_q <= s2_exp_max_q;
   end
 
@@ -176,6 +184,7 @@ module krl_fp_sop_sum
 
   logic [AbsW-1:0] s4_mag_q;
   logic s4_sign_q, s4_sticky_q;
+  logic [CountW-1:0] s4_zero_span_q;
   logic [Fp32ExpSumW-1:0] s4_exp_max_q;
 
   always_ff @(posedge clk_i) begin
@@ -188,10 +197,20 @@ module krl_fp_sop_sum
     end
     s4_sign_q    <= negative;
     s4_sticky_q  <= s3_sticky_q;
+    s4_zero_span_q <= s3_lost_count_q - CountW'(1);
     s4_exp_max_q <= s3_exp_max_q;
   end
 
-  // Stage 5: normalize
+  // Stage 5: normalize and zero band
+  // Each product that lost bits was floored, so k of them leave the exact sum up to k window
+  // units above the window sum. A negative window sum within k - 1 units of zero can thus
+  // hide an exact zero, and we return zero for every such sum. A magnitude of 0 already
+  // covers the sums 0 and -1.
+  logic near_zero;
+
+  assign near_zero = s4_sign_q && s4_sticky_q && s4_mag_q[AbsW-1:CountW] == '0
+      && s4_mag_q[CountW-1:0] < s4_zero_span_q;
+
   logic [AbsCountW-1:0] mag_zeros;
 
   krl_fp_lzc #(
@@ -213,7 +232,7 @@ module krl_fp_sop_sum
                  + krl_fp_exp_t'(Fp32ProdW - 2 * Fp32FracW);
     s5_sign_q <= s4_sign_q;
     s5_sticky_q <= s4_sticky_q;
-    s5_zero_q <= s4_mag_q == '0;
+    s5_zero_q <= s4_mag_q == '0 || near_zero;
   end
 
   // Stage 6: round and pack
@@ -234,6 +253,88 @@ module krl_fp_sop_sum
 
   always_ff @(posedge clk_i) begin
     res_o <= result;
+  end
+
+  // Stages 6 and 7: low part
+  // The residual is the part that rounding dropped, negated when the mantissa was rounded up.
+  // Lost bits make a rounded-up residual slightly smaller than that negation, so we take the
+  // one's complement with the bits below the window's last place cleared. That keeps the
+  // residual in whole window units, as the sum itself is.
+  if (HasLow) begin : g_low
+    localparam int unsigned LowW = AbsW - Fp32MantW;
+    localparam int unsigned LowCountW = $clog2(LowW + 1);
+    localparam int unsigned RoundW = LowW + 2;
+
+    logic [LowW-1:0] s5_fraction_q;
+
+    always_ff @(posedge clk_i) begin
+      s5_fraction_q <= ~(LowW'('1) << mag_zeros);
+    end
+
+    logic [LowW-1:0] below, residual;
+    logic round_up;
+    logic [LowCountW-1:0] residual_zeros;
+
+    always_comb begin
+      below    = s5_norm_q[LowW-1:0];
+      round_up = guard && (sticky || mant[0]);
+      if (!round_up) begin
+        residual = below;
+      end else if (s5_sticky_q) begin
+        residual = ~(below | s5_fraction_q);
+      end else begin
+        residual = -below;
+      end
+    end
+
+    krl_fp_lzc #(
+        .Width(LowW)
+    ) u_residual_lzc (
+        .in_i   (residual),
+        .count_o(residual_zeros)
+    );
+
+    logic [LowW-1:0] s6_residual_q;
+    logic [LowCountW-1:0] s6_zeros_q;
+    krl_fp_exp_t s6_exp_q;
+    logic s6_sign_q, s6_sticky_q;
+
+    always_ff @(posedge clk_i) begin
+      s6_residual_q <= residual;
+      s6_zeros_q    <= residual_zeros;
+      s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(Fp32MantW);
+      s6_sign_q     <= s5_sign_q ^ round_up;
+      s6_sticky_q   <= s5_sticky_q;
+    end
+
+    // A zero or flushed sum passes its own signed zero, and an infinite one gives zero.
+    logic [RoundW-1:0] low_norm;
+    logic [Fp32ExpW-1:0] res_exp;
+    fp32_t low;
+
+    always_comb begin
+      low_norm = {s6_residual_q, 2'b00} << s6_zeros_q;
+      res_exp  = res_o[Fp32FracW+:Fp32ExpW];
+      if (res_exp == '0) begin
+        low = res_o;
+      end else if (res_exp == Fp32ExpMax || s6_residual_q == '0) begin
+        low = '0;
+      end else begin
+        low = fp32_round_pack(
+          s6_sign_q,
+          s6_exp_q - krl_fp_exp_t'(s6_zeros_q),
+          low_norm[RoundW-1-:Fp32MantW],
+          low_norm[RoundW-1-Fp32MantW],
+          (|low_norm[RoundW-2-Fp32MantW:0]) || s6_sticky_q
+        );
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      res_lo_o <= low;
+    end
+  end else begin : g_no_low
+    assign res_lo_o = '0;
   end
 
   if (WinW < Fp32ProdW) begin : g_bad_window
