@@ -249,19 +249,20 @@ parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
 * An exactly zero sum returns +0 on both outputs, however many products lost
   bits and whether they cancel in pairs or not.
 * With no lost products both outputs are correctly rounded. With one lost
-  product they still are wherever \|E\| is at least 2^24·u.
+  product ``res_o`` still is wherever \|E\| is at least 2^24·u.
 * Otherwise ``res_o`` is within k·u plus half its own ulp of E, and a zero
   ``res_o`` means \|E\| < k·u (u when k is 1).
 
-The zero band is what makes the first guarantee hold. Flooring turns a
-product and its exact negative into −u, so the cross product of two equal
+The zero band is what makes the first guarantee hold. Flooring makes a
+product and its exact negative sum to −u, so the cross product of two equal
 high and low edges, whose eight products cancel in four pairs, comes out as
 a few units of u below zero. Products that do not pair up can do the same
 whenever their lost parts add up to whole units. We cannot tell an exact zero
 from a sum a fraction of a unit away without a second accumulator for the
 lost bits, so stage 3 counts the lost products and stage 5 returns zero for
-the whole band, next to the leading-zero count. Nothing else changes, so a
-sum with at most one lost product behaves as before.
+the whole band, next to the leading-zero count. With a single lost product
+there is no band, and the sums 0 and −u give zero by the rounding rule
+alone.
 
 We split the operator this way because the sets of 8 to 11 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The

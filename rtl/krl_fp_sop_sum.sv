@@ -107,6 +107,7 @@ module krl_fp_sop_sum
     for (int i = 0; i < NumTerms; i++) begin
       logic [  WinW-1:0] aligned;
       logic [ShiftW-1:0] shift;
+      // A zero operand still yields the product of its implicit ones, so its shift saturates.
       shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
           : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;

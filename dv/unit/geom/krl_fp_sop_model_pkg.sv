@@ -111,7 +111,7 @@ package krl_fp_sop_model_pkg;
   function automatic logic [31:0] low_part(logic [31:0] res, rounded_t rounded, exact_t whole,
                                            bit fraction, int unit_log2);
     /* verilator no_inline_task */
-    exact_t residual;
+    exact_t   residual;
     rounded_t low;
     if (fp_is_zero(res)) return res;
     if (fp_is_inf(res)) return 32'h0;
@@ -121,16 +121,15 @@ package krl_fp_sop_model_pkg;
     return low.value;
   endfunction
 
-  // Model of the operator. The window holds WinW bits below the leading bit of the product
-  // with the largest exponent sum placed at the top, and every product is floored to the
-  // window's last place. ZeroSpan is how far below zero a window sum with lost bits still
-  // returns zero: one unit per lost product beyond the first, or at least one.
+  // Model of the operator. The window's last place is 2^(Ea + Eb + 2 - WinW) for the product
+  // with the largest exponent sum, and every product is floored to it. With k products losing
+  // bits, a window sum from -(k - 1) units up to 0 returns zero, and so do 0 and -1 for any k.
   function automatic sop_model_t sop_model(logic [31:0] a[], logic [31:0] b[], bit neg[],
-                                           int unsigned win_w, bit zero_span_grows);
+                                           int unsigned win_w);
     /* verilator no_inline_task */
     sop_model_t m;
     exact_t p, unit_mask, whole_low;
-    int exp_max, span;
+    int exp_max;
     rounded_t rounded, exact_rounded, low;
     bit fraction;
 
@@ -169,8 +168,8 @@ package krl_fp_sop_model_pkg;
     end
 
     fraction = m.lost > 0;
-    span = zero_span_grows ? (m.lost > 2 ? m.lost - 1 : 1) : 1;
-    if (m.window_sum == 0 || (fraction && m.window_sum < 0 && m.window_sum >= -exact_t'(span))) begin
+    if (m.window_sum == 0 || (fraction && m.window_sum < 0
+        && m.window_sum >= -exact_t'(m.lost > 2 ? m.lost - 1 : 1))) begin
       m.res = 32'h0;
       m.res_lo = 32'h0;
       return m;

@@ -3,15 +3,12 @@ module tb_krl_fp_sop;
   import krl_fp_sop_model_pkg::*;
 
   localparam int unsigned NumSets = 16;
-  localparam int unsigned MaxTerms = 11;
   localparam int unsigned SopLat = 6;
   localparam longint unsigned NumCycles = 40000;
-  localparam int unsigned SetTerms[NumSets] = '{2, 3, 4, 4, 5, 8, 9, 9, 11, 1, 1, 11, 6, 7, 10, 8};
-  localparam int unsigned SetWin[NumSets] = '{
-      56, 64, 96, 96, 96, 96, 48, 96, 96, 48, 96, 48, 72, 50, 88, 96
-  };
-  localparam bit SetPowerOfTwo[NumSets] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
-  localparam bit SetHasLow[NumSets] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+  localparam int unsigned SetTerms[16] = '{2, 3, 4, 4, 5, 8, 9, 9, 11, 1, 1, 11, 6, 7, 10, 8};
+  localparam int SetWin[16] = '{56, 64, 96, 96, 96, 96, 48, 96, 96, 48, 96, 48, 72, 50, 88, 96};
+  localparam bit SetPowerOfTwo[16] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
+  localparam bit SetHasLow[16] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
 
   // Two equal edges of a huge triangle whose third vertex is tiny
   localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
@@ -56,8 +53,9 @@ module tb_krl_fp_sop;
 
   function automatic logic [31:0] rand_fp(int exp_min, int exp_max);
     /* verilator no_inline_task */
-    return make_fp(1'($urandom), exp_min + int'($urandom_range(0, exp_max - exp_min)),
-                   23'($urandom));
+    return make_fp(
+        1'($urandom), exp_min + int'($urandom_range(0, exp_max - exp_min)), 23'($urandom)
+    );
   endfunction
 
   // Few fraction bits now and then, so that products end inside the window more often
@@ -69,8 +67,8 @@ module tb_krl_fp_sop;
     return x;
   endfunction
 
-  // A value of the model scale split into FP32 products a * 2^k, the largest part first. It
-  // returns how many terms it used, and leaves the rest of the value in remainder.
+  // A value of the model scale split into FP32 products a * 2^k, the largest part first, with
+  // the number of terms used and the part of the value that did not fit
   function automatic vector_t split_value(vector_t v, exact_t value, int first, int last,
                                           output int used, output exact_t remainder);
     /* verilator no_inline_task */
@@ -88,8 +86,8 @@ module tb_krl_fp_sop;
       lead = length - 1 - ScaleLog2;
       scale = lead / 2;
       if (scale < -126 || lead - scale < -126) return v;
-      v.a[i] = make_fp(sign, lead - scale, mant[22:0]);
-      v.b[i] = make_fp(1'b0, scale, 23'h0);
+      v.a[i]   = make_fp(sign, lead - scale, mant[22:0]);
+      v.b[i]   = make_fp(1'b0, scale, 23'h0);
       v.neg[i] = 1'b0;
       remainder -= sign ? -part : part;
       used++;
@@ -107,30 +105,29 @@ module tb_krl_fp_sop;
     ops_a = '{a, b};
     ops_b = '{32'h3f80_0000, 32'h3f80_0000};
     ops_neg = '{1'b0, 1'b1};
-    m = sop_model(ops_a, ops_b, ops_neg, 96, 1'b1);
+    m = sop_model(ops_a, ops_b, ops_neg, 96);
     hi = m.exact_res;
     lo = m.exact_lo;
   endfunction
 
   // Cross-product component from high and low edge pairs: p q - r s over all four parts,
   // with the rounded result subtracted as a ninth term when low is set
-  function automatic vector_t cross_component(vector_t v, logic [1:0][31:0] p,
-                                              logic [1:0][31:0] q, logic [1:0][31:0] r,
-                                              logic [1:0][31:0] s, bit low);
+  function automatic vector_t cross_component(vector_t v, logic [1:0][31:0] p, logic [1:0][31:0] q,
+                                              logic [1:0][31:0] r, logic [1:0][31:0] s, bit low);
     /* verilator no_inline_task */
     logic [31:0] eight_a[], eight_b[];
     bit eight_neg[];
     sop_model_t m;
-    eight_a = '{p[1], p[1], p[0], p[0], r[1], r[1], r[0], r[0]};
-    eight_b = '{q[1], q[0], q[1], q[0], s[1], s[0], s[1], s[0]};
+    eight_a   = '{p[1], p[1], p[0], p[0], r[1], r[1], r[0], r[0]};
+    eight_b   = '{q[1], q[0], q[1], q[0], s[1], s[0], s[1], s[0]};
     eight_neg = '{0, 0, 0, 0, 1, 1, 1, 1};
     for (int i = 0; i < 8; i++) begin
-      v.a[i] = eight_a[i];
-      v.b[i] = eight_b[i];
+      v.a[i]   = eight_a[i];
+      v.b[i]   = eight_b[i];
       v.neg[i] = eight_neg[i];
     end
     if (low) begin
-      m = sop_model(eight_a, eight_b, eight_neg, 96, 1'b1);
+      m = sop_model(eight_a, eight_b, eight_neg, 96);
       v.a[8] = m.res;
       v.b[8] = 32'h3f80_0000;
       v.neg[8] = 1'b1;
@@ -139,30 +136,31 @@ module tb_krl_fp_sop;
   endfunction
 
   // Triangle with p1 = p2 or nearly so, far above a tiny vertex p0
-  function automatic vector_t cross_case(vector_t v, bit issue, bit low);
+  function automatic vector_t cross_case(vector_t v, bit fixed_triangle, bit low);
     /* verilator no_inline_task */
     logic [2:0][31:0] near_vertex, far_first, far_second;
     logic [2:0][1:0][31:0] e1, e2;
     int axis, scale;
-    if (issue) begin
+    if (fixed_triangle) begin
       near_vertex = NearVertex;
-      far_first = FarVertex;
+      far_first   = FarVertex;
     end else begin
       scale = $urandom_range(10, 80);
       for (int k = 0; k < 3; k++) begin
         near_vertex[k] = rand_fp(-scale - 20, -scale + 5);
-        far_first[k] = rand_fp(scale - 5, scale + 20);
+        far_first[k]   = rand_fp(scale - 5, scale + 20);
       end
     end
     far_second = far_first;
-    if (!issue && $urandom_range(0, 3) == 0) far_second[$urandom_range(0, 2)] ^= 32'(1 << $urandom_range(0, 3));
+    if (!fixed_triangle && $urandom_range(0, 3) == 0) begin
+      far_second[$urandom_range(0, 2)] ^= 32'(1 << $urandom_range(0, 3));
+    end
     for (int k = 0; k < 3; k++) begin
       two_diff_exact(far_first[k], near_vertex[k], e1[k][1], e1[k][0]);
       two_diff_exact(far_second[k], near_vertex[k], e2[k][1], e2[k][0]);
     end
     axis = $urandom_range(0, 2);
-    return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3],
-                           low);
+    return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3], low);
   endfunction
 
   function automatic vector_t empty_vector(int terms);
@@ -173,8 +171,8 @@ module tb_krl_fp_sop;
     v.neg = new[terms];
     v.kind = -1;
     for (int i = 0; i < terms; i++) begin
-      v.a[i] = 32'h0;
-      v.b[i] = 32'h3f80_0000;
+      v.a[i]   = 32'h0;
+      v.b[i]   = 32'h3f80_0000;
       v.neg[i] = 1'b0;
     end
     return v;
@@ -182,14 +180,14 @@ module tb_krl_fp_sop;
 
   // Directed lists, placed against the set's window. A large pair L - L fixes the window, so
   // its last place is 2^(62 - WinW), and the small products that follow lie across or below
-  // it. Index 0 to 5 are the issue-style cross products, 6 onward the small groups. A list
+  // it. Index 0 to 5 are cross products of two equal edges, 6 onward the small groups. A list
   // that does not fit the set comes back with kind -1.
   localparam int unsigned NumDirected = 14;
 
   function automatic vector_t directed_vector(int terms, int unsigned win_w, int index);
     /* verilator no_inline_task */
     vector_t v;
-    int unit, first;
+    int unit;
     v = empty_vector(terms);
     unit = 62 - int'(win_w);
     if (index < 6) begin
@@ -199,31 +197,30 @@ module tb_krl_fp_sop;
       return v;
     end
     if (terms < 2) return v;
-    v.a[0] = make_fp(1'b0, 30, 23'h40_0000);
-    v.b[0] = make_fp(1'b0, 30, 23'h20_0000);
-    v.a[1] = v.a[0];
-    v.b[1] = v.b[0];
+    v.a[0]   = make_fp(1'b0, 30, 23'h40_0000);
+    v.b[0]   = make_fp(1'b0, 30, 23'h20_0000);
+    v.a[1]   = v.a[0];
+    v.b[1]   = v.b[0];
     v.neg[1] = 1'b1;
-    first = 2;
-    v.kind = 100 + index;
+    v.kind   = 100 + index;
     case (index)
       // one pair wholly below the window
       6: begin
         if (terms < 4) v.kind = -1;
-        v.a[2] = make_fp(1'b0, unit - 10, 23'h12_3457);
-        v.a[3] = v.a[2];
+        v.a[2]   = make_fp(1'b0, unit - 10, 23'h12_3457);
+        v.a[3]   = v.a[2];
         v.neg[3] = 1'b1;
       end
       // two pairs across the window's last place
       7: begin
         if (terms < 6) v.kind = -1;
-        v.a[2] = make_fp(1'b0, unit + 5, 23'h00_0001);
-        v.a[3] = v.a[2];
+        v.a[2]   = make_fp(1'b0, unit + 5, 23'h00_0001);
+        v.a[3]   = v.a[2];
         v.neg[3] = 1'b1;
-        v.a[4] = make_fp(1'b1, unit + 3, 23'h55_5555);
-        v.b[4] = make_fp(1'b0, 0, 23'h2a_aaab);
-        v.a[5] = v.a[4];
-        v.b[5] = v.b[4];
+        v.a[4]   = make_fp(1'b1, unit + 3, 23'h55_5555);
+        v.b[4]   = make_fp(1'b0, 0, 23'h2a_aaab);
+        v.a[5]   = v.a[4];
+        v.b[5]   = v.b[4];
         v.neg[5] = 1'b1;
       end
       // no pairs: 3 - 1 - 2 units of 2^(unit - 20)
@@ -238,11 +235,11 @@ module tb_krl_fp_sop;
         if (terms < 5) v.kind = -1;
         v.a[2] = make_fp(1'b0, unit + 10, 23'h7f_ffff);
         v.b[2] = make_fp(1'b0, 0, 23'h7f_fffd);
-        // (2 - 2^-23)(2 - 3 2^-23) = 4 - 5 2^-22 + 3 2^-46, exact in two parts
-        v.a[3] = make_fp(1'b1, unit + 11, 23'h7f_fffb);
-        v.a[4] = make_fp(1'b1, unit + 10 + 1 - 45, 23'h40_0000);
+        // (2 - 2^-23)(2 - 3 2^-23) = 4 - 2^-20 + 3 2^-46, exact in two parts
+        v.a[3] = make_fp(1'b1, unit + 11, 23'h7f_fffc);
+        v.a[4] = make_fp(1'b1, unit - 35, 23'h40_0000);
       end
-      // four pairs, all below the window, and an odd one out
+      // four pairs below the window, over several binades
       10: begin
         if (terms < 11) v.kind = -1;
         for (int i = 2; i + 1 < 10; i += 2) begin
@@ -256,20 +253,20 @@ module tb_krl_fp_sop;
       // a pair whose sum is not zero: the smallest products are a unit apart
       11: begin
         if (terms < 4) v.kind = -1;
-        v.a[2] = make_fp(1'b0, unit - 10, 23'h12_3457);
-        v.a[3] = make_fp(1'b0, unit - 10, 23'h12_3456);
+        v.a[2]   = make_fp(1'b0, unit - 10, 23'h12_3457);
+        v.a[3]   = make_fp(1'b0, unit - 10, 23'h12_3456);
         v.neg[3] = 1'b1;
       end
-      // everything below a window of its own: same as 8 without the large pair
+      // the three of 8 without the large pair, so that nothing is lost
       12: begin
         if (terms < 3) v.kind = -1;
-        v.a[0] = make_fp(1'b0, unit - 19, 23'h40_0000);
-        v.a[1] = make_fp(1'b1, unit - 20, 23'h0);
+        v.a[0]   = make_fp(1'b0, unit - 19, 23'h40_0000);
+        v.a[1]   = make_fp(1'b1, unit - 20, 23'h0);
         v.neg[1] = 1'b0;
-        v.b[1] = 32'h3f80_0000;
-        v.a[2] = make_fp(1'b1, unit - 19, 23'h0);
+        v.b[1]   = 32'h3f80_0000;
+        v.a[2]   = make_fp(1'b1, unit - 19, 23'h0);
       end
-      // the sum -1 unit of one lost product: the band of a single loss
+      // one product just below the window, a sum of -1 unit with one loss
       13: begin
         if (terms < 3) v.kind = -1;
         v.a[2] = make_fp(1'b1, unit - 10, 23'h0);
@@ -293,8 +290,8 @@ module tb_krl_fp_sop;
     base_b = $urandom_range(0, 100) - 50;
     spread = $urandom_range(0, 3) == 0 ? 100 : 20;
     for (i = 0; i < terms; i++) begin
-      v.a[i] = rand_operand(base_a - spread / 2, base_a + spread / 2);
-      v.b[i] = rand_operand(base_b - spread / 2, base_b + spread / 2);
+      v.a[i]   = rand_operand(base_a - spread / 2, base_a + spread / 2);
+      v.b[i]   = rand_operand(base_b - spread / 2, base_b + spread / 2);
       v.neg[i] = 1'($urandom);
       if (power_b) v.b[i][22:0] = '0;
     end
@@ -306,14 +303,16 @@ module tb_krl_fp_sop;
             v.a[i] = rand_operand(base_a - 70, base_a - 20);
             v.a[i][22:0] = 23'($urandom);
           end
-          v.a[i+1] = v.a[i];
-          v.b[i+1] = v.b[i];
+          v.a[i+1]   = v.a[i];
+          v.b[i+1]   = v.b[i];
           v.neg[i+1] = !v.neg[i];
           if (i + 3 == terms && $urandom_range(0, 1) == 1) v.a[i+2] = 32'h0;
-          case ($urandom_range(0, 2))
+          case ($urandom_range(
+              0, 2
+          ))
             0: begin
               v.a[i+1][31] = !v.a[i+1][31];
-              v.neg[i+1] = v.neg[i];
+              v.neg[i+1]   = v.neg[i];
             end
             1: begin
               if (v.a[i][30:23] > 8'd10 && v.b[i][30:23] < 8'd240) begin
@@ -328,7 +327,7 @@ module tb_krl_fp_sop;
       // a group of products cancelled by FP32 parts of its sum, not pairwise
       3, 4: begin
         half = terms / 2 > 0 ? terms / 2 : 1;
-        sum = '0;
+        sum  = '0;
         for (i = 0; i < half; i++) begin
           if ($urandom_range(0, 2) == 0) v.a[i] = rand_fp(base_a - 80, base_a - 30);
           sum += product(v.a[i], v.b[i], v.neg[i]);
@@ -383,8 +382,8 @@ module tb_krl_fp_sop;
         v.a[0] = make_fp(1'($urandom), $urandom_range(0, 200) - 100, 23'h7f_ffff);
         v.b[0] = 32'h3f80_0000;
         if (terms > 1) begin
-          v.a[1] = {v.a[0][31], v.a[0][30:23] - 8'($urandom_range(23, 26)), 23'($urandom)};
-          v.b[1] = 32'h3f80_0000;
+          v.a[1]   = {v.a[0][31], v.a[0][30:23] - 8'($urandom_range(23, 26)), 23'($urandom)};
+          v.b[1]   = 32'h3f80_0000;
           v.neg[1] = v.neg[0];
         end
       end
@@ -393,7 +392,7 @@ module tb_krl_fp_sop;
     if (power_b) begin
       for (i = 0; i < terms; i++) v.b[i][22:0] = '0;
     end
-    v.model = sop_model(v.a, v.b, v.neg, win_w, 1'b1);
+    v.model = sop_model(v.a, v.b, v.neg, win_w);
     return v;
   endfunction
 
@@ -410,14 +409,27 @@ module tb_krl_fp_sop;
     m = v.model;
     checked[set]++;
     if (v.kind >= 100) directed[set]++;
-    if (m.lost > 0 && m.exact != 0 && m.res == 32'h0
-        && magnitude_of(m.exact) >= (exact_t'(1) <<< (ScaleLog2 - 126))) begin
+    if (m.lost > 0 && m.exact != 0 && m.res == 32'h0 && magnitude_of(
+            m.exact
+        ) >= (exact_t'(1) <<< (ScaleLog2 - 126))) begin
       zero_bands[set]++;
     end
-    lost_counts[set][m.lost > 2 ? 3 : m.lost]++;
+    lost_counts[set][m.lost>2?3 : m.lost]++;
     if (got !== m.res) begin
-      fail($sformatf("set %0d kind %0d res: got %h expected %h lost %0d a%s b%s", set, v.kind,
-                     got, m.res, m.lost, hex_list(v.a), hex_list(v.b)));
+      fail($sformatf(
+           "set %0d kind %0d res: got %h expected %h lost %0d a%s b%s",
+           set,
+           v.kind,
+           got,
+           m.res,
+           m.lost,
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
+           ));
     end
     // Properties of the exact sum, apart from the window model
     if (m.exact == 0) begin
@@ -426,17 +438,23 @@ module tb_krl_fp_sop;
       if (got[30:0] != '0) fail($sformatf("set %0d: exact zero sum gave %h", set, got));
     end
     if (m.lost == 0 && got !== m.exact_res) begin
-      fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got,
-                     m.exact_res));
+      fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got, m.exact_res
+           ));
     end
-    if (m.lost == 1 && magnitude_of(m.exact) >= (exact_t'(1) <<< (m.unit_log2 + 24))
-        && got !== m.exact_res) begin
-      fail($sformatf("set %0d: one lost product, got %h, exact sum rounds to %h", set, got,
-                     m.exact_res));
+    if (m.lost == 1 && magnitude_of(
+            m.exact
+        ) >= (exact_t'(1) <<< (m.unit_log2 + 24)) && got !== m.exact_res) begin
+      fail($sformatf(
+           "set %0d: one lost product, got %h, exact sum rounds to %h", set, got, m.exact_res));
     end
     if (m.lost > 0 && !within_bound(got, m)) begin
-      fail($sformatf("set %0d kind %0d: %h is %0d lost units or more from the exact sum", set,
-                     v.kind, got, m.lost));
+      fail($sformatf(
+           "set %0d kind %0d: %h is %0d lost units or more from the exact sum",
+           set,
+           v.kind,
+           got,
+           m.lost
+           ));
     end
   endtask
 
@@ -445,7 +463,7 @@ module tb_krl_fp_sop;
   function automatic bit within_bound(logic [31:0] got, sop_model_t m);
     /* verilator no_inline_task */
     exact_t value, bound, tiny;
-    tiny = exact_t'(1) <<< (ScaleLog2 - 126);
+    tiny  = exact_t'(1) <<< (ScaleLog2 - 126);
     bound = exact_t'(m.lost) <<< m.unit_log2;
     if (got[30:23] == 8'hff) return magnitude_of(m.exact) >= (exact_t'(1) <<< (ScaleLog2 + 127));
     if (got[30:23] == 8'h00) return magnitude_of(m.exact) < bound || magnitude_of(m.exact) < tiny;
@@ -463,12 +481,25 @@ module tb_krl_fp_sop;
       return;
     end
     if (got !== m.res_lo) begin
-      fail($sformatf("set %0d kind %0d low: got %h expected %h (res %h, lost %0d) a%s b%s", set,
-                     v.kind, got, m.res_lo, m.res, m.lost, hex_list(v.a), hex_list(v.b)));
+      fail($sformatf(
+           "set %0d kind %0d low: got %h expected %h (res %h, lost %0d) a%s b%s",
+           set,
+           v.kind,
+           got,
+           m.res_lo,
+           m.res,
+           m.lost,
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
+           ));
     end
     if (m.lost == 0 && got !== m.exact_lo) begin
-      fail($sformatf("set %0d: no lost bits, low %h, exact residual rounds to %h", set, got,
-                     m.exact_lo));
+      fail($sformatf(
+           "set %0d: no lost bits, low %h, exact residual rounds to %h", set, got, m.exact_lo));
     end
   endtask
 
@@ -513,7 +544,7 @@ module tb_krl_fp_sop;
           if (v.kind >= 0 && SetPowerOfTwo[s]) begin
             for (int i = 0; i < Terms; i++) v.b[i][22:0] = '0;
           end
-          if (v.kind >= 0) v.model = sop_model(v.a, v.b, v.neg, SetWin[s], 1'b1);
+          if (v.kind >= 0) v.model = sop_model(v.a, v.b, v.neg, SetWin[s]);
         end
         if (v.kind < 0) v = gen_vector(Terms, SetWin[s], SetPowerOfTwo[s]);
         for (int i = 0; i < Terms; i++) begin
@@ -533,8 +564,8 @@ module tb_krl_fp_sop;
     for (int s = 0; s < NumSets; s++) begin
       $write("set %2d (%2d terms, window %2d%s): %0d checked (%0d directed), ", s, SetTerms[s],
              SetWin[s], SetPowerOfTwo[s] ? ", b powers of two" : "", checked[s], directed[s]);
-      $write("lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, ", lost_counts[s][0],
-             lost_counts[s][1], lost_counts[s][2], lost_counts[s][3]);
+      $write("lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, ", lost_counts[s][0], lost_counts[s][1],
+             lost_counts[s][2], lost_counts[s][3]);
       $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
                exact_zeros[s], lost_zeros[s], zero_bands[s]);
     end
