@@ -56,9 +56,21 @@ Each field is held to a bound around the model's value:
   of κ passes where \|(n̂0 + n̂1 + n̂2)·d\| ≤ 3·2^-16·\|d\|,
 * the major axis must be the fixed (1, 0) where the model gives it (statuses
   other than OK, and d along the normal), and otherwise must have length 1
-  within 2^-10 and, where the projection of d onto the triangle plane keeps at
-  least 2^-10 of its length, components within 2^-10 of the model's. In
-  builds without the anisotropic footprint it must be zero.
+  within 2^-10. Its components must be within 2^-10 of the exact axis where
+  the projection of d onto the triangle plane keeps at least 2^-10 of its
+  length and a float64 evaluation of the interface's formula (B1 and B2, with
+  d scaled so that its largest component lies in [1, 2)) comes within 2^-12
+  of the exact axis. In builds without the anisotropic footprint it must be
+  zero.
+
+The model takes the exact axis from double-double arithmetic (about 106 bits).
+Where the float64 evaluation agrees with it to 2^-12, the double-double error
+is smaller still by about 2^-53, so it stands for the exact value. Where the
+two disagree by more, only the length is checked. The world and UV cross
+products are formed from the expansion p0 × p1 + p1 × p2 + p2 × p0, whose
+products are exact in float64 and are summed without rounding until the end,
+so an exactly zero cross product comes out as zero and a large one is rounded
+once.
 
 The float64 values behind a prediction (the bounds of ``γ_out``, the axis and
 whether λ must match exactly) stay with the hit that was predicted and are

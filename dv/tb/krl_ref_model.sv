@@ -21,6 +21,9 @@ class krl_ref_model;
     bit            axis_components;
     real           axis_u;
     real           axis_v;
+    bit            axis_float64_close;
+    real           axis_float64_u;
+    real           axis_float64_v;
     bit            minor_in_range;
     real           minor_value;
     bit            lod_fixed;
@@ -44,6 +47,7 @@ class krl_ref_model;
   int unsigned side_ambiguous_checks;
   int unsigned minor_checks;
   int unsigned axis_component_checks;
+  int unsigned axis_float64_far;
   int unsigned axis_length_checks;
   int unsigned axis_fixed_checks;
   int unsigned lod_fixed_checks;
@@ -159,12 +163,37 @@ class krl_ref_model;
     error = ((a_high * b_high - product) + a_high * b_low + a_low * b_high) + a_low * b_low;
   endfunction
 
-  // a*b - c*d from the exact partial products, so that a zero result means exactly zero
-  static function automatic real diff_of_products(real a, real b, real c, real d);
-    real left, left_error, right, right_error;
-    two_product(a, b, left, left_error);
-    two_product(c, d, right, right_error);
-    return (left - right) + (left_error - right_error);
+  // Sum of exact terms, kept as a growing expansion of non-overlapping parts so that only the
+  // final sum of the parts is rounded. An exactly zero sum comes out as zero.
+  static function automatic real exact_sum(real terms[$]);
+    real parts[$], grown[$], carry, sum, error, result;
+    foreach (terms[i]) begin
+      carry = terms[i];
+      grown.delete();
+      foreach (parts[k]) begin
+        two_sum(carry, parts[k], sum, error);
+        if (error != 0.0) grown.push_back(error);
+        carry = sum;
+      end
+      grown.push_back(carry);
+      parts = grown;
+    end
+    result = 0.0;
+    foreach (parts[k]) result += parts[k];
+    return result;
+  endfunction
+
+  // (p1 - p0) x (p2 - p0) as p0 x p1 + p1 x p2 + p2 x p0, whose products are exact in float64
+  static function automatic void exact_cross(input real p[3][3], output real c[3]);
+    for (int axis = 0; axis < 3; axis++) begin
+      int next = (axis + 1) % 3, last = (axis + 2) % 3;
+      real terms[$];
+      for (int k = 0; k < 3; k++) begin
+        terms.push_back(p[k][next] * p[(k+1)%3][last]);
+        terms.push_back(-(p[k][last] * p[(k+1)%3][next]));
+      end
+      c[axis] = exact_sum(terms);
+    end
   endfunction
 
   // Double-double arithmetic for the major axis, whose inputs can be badly conditioned
@@ -318,7 +347,7 @@ class krl_ref_model;
     bit [2:0] kept;
     bit any_nan, any_inf, record_bad, direction_zero;
     real w, gamma, t, w_hit, w_hit_error;
-    real d[3], e1[3], e2[3], c[3], uv[6];
+    real d[3], e1[3], e2[3], c[3], uv[6], positions[3][3];
     real cc, cd, dd, area_uv, width_height;
     real nd, nd_raw, x, x_minor, n_dot_d;
     bit in_range_geometry;
@@ -391,20 +420,30 @@ class krl_ref_model;
       return rsp;
     end
 
-    // World and UV cross products
-    // Edge differences are exact in float64 when the two coordinates' exponents differ by 29
-    // or less. Beyond that a difference is rounded once, to a relative error of 2^-53.
+    // World and UV cross products, each rounded once from its exact value
+    // The edges kept for the curvature term are exact in float64 when the two coordinates'
+    // exponents differ by 29 or less. Beyond that a difference is rounded once, to a relative
+    // error of 2^-53.
     for (int axis = 0; axis < 3; axis++) begin
       e1[axis] = to_real(req.pos[1][axis]) - to_real(req.pos[0][axis]);
       e2[axis] = to_real(req.pos[2][axis]) - to_real(req.pos[0][axis]);
     end
-    c[0] = diff_of_products(e1[1], e2[2], e1[2], e2[1]);
-    c[1] = diff_of_products(e1[2], e2[0], e1[0], e2[2]);
-    c[2] = diff_of_products(e1[0], e2[1], e1[1], e2[0]);
+    for (int vertex = 0; vertex < 3; vertex++)
+    for (int axis = 0; axis < 3; axis++) positions[vertex][axis] = to_real(req.pos[vertex][axis]);
+    exact_cross(positions, c);
     cc = c[0] * c[0] + c[1] * c[1] + c[2] * c[2];
     cd = c[0] * d[0] + c[1] * d[1] + c[2] * d[2];
     dd = d[0] * d[0] + d[1] * d[1] + d[2] * d[2];
-    area_uv = diff_of_products(uv[2] - uv[0], uv[5] - uv[1], uv[4] - uv[0], uv[3] - uv[1]);
+    area_uv = exact_sum(
+        '{
+            uv[0] * uv[3],
+            -(uv[1] * uv[2]),
+            uv[2] * uv[5],
+            -(uv[3] * uv[4]),
+            uv[4] * uv[1],
+            -(uv[5] * uv[0])
+        }
+    );
     width_height = (real'(desc_words[0][15:0]) + 1.0) * (real'(desc_words[0][31:16]) + 1.0);
 
     // Cone at the hit, also the outgoing width
@@ -540,6 +579,41 @@ class krl_ref_model;
     return round_to_fp32(detail.gamma_value, 0.0);
   endfunction
 
+  // The interface's axis formula in plain float64, with d scaled by a power of two so that its
+  // largest component lies in [1, 2). Components are left at zero when the image is zero or
+  // leaves the float64 range.
+  static function automatic bit axis_float64(krl_hit_req_t req, real uv[6], output real axis_u,
+                                             output real axis_v);
+    real e1[3], e2[3], d[3];
+    real de1, de2, e11, e22, e12, b1, b2, image_u, image_v, scale, length;
+    int largest;
+    largest = 0;
+    for (int axis = 0; axis < 3; axis++)
+    if (int'(req.dir[axis][30:23]) > largest) largest = int'(req.dir[axis][30:23]);
+    for (int axis = 0; axis < 3; axis++) begin
+      e1[axis] = to_real(req.pos[1][axis]) - to_real(req.pos[0][axis]);
+      e2[axis] = to_real(req.pos[2][axis]) - to_real(req.pos[0][axis]);
+      d[axis]  = to_real(req.dir[axis]) * pow2(127 - largest);
+    end
+    de1 = d[0] * e1[0] + d[1] * e1[1] + d[2] * e1[2];
+    de2 = d[0] * e2[0] + d[1] * e2[1] + d[2] * e2[2];
+    e11 = e1[0] * e1[0] + e1[1] * e1[1] + e1[2] * e1[2];
+    e22 = e2[0] * e2[0] + e2[1] * e2[1] + e2[2] * e2[2];
+    e12 = e1[0] * e2[0] + e1[1] * e2[1] + e1[2] * e2[2];
+    b1 = de1 * e22 - de2 * e12;
+    b2 = de2 * e11 - de1 * e12;
+    image_u = (uv[2] - uv[0]) * b1 + (uv[4] - uv[0]) * b2;
+    image_v = (uv[3] - uv[1]) * b1 + (uv[5] - uv[1]) * b2;
+    axis_u = 0.0;
+    axis_v = 0.0;
+    scale = magnitude(image_u) > magnitude(image_v) ? magnitude(image_u) : magnitude(image_v);
+    if (!(scale > 0.0) || scale > $bitstoreal(64'h7fef_ffff_ffff_ffff)) return 1'b0;
+    length = $sqrt((image_u / scale) ** 2 + (image_v / scale) ** 2);
+    axis_u = image_u / scale / length;
+    axis_v = image_v / scale / length;
+    return 1'b1;
+  endfunction
+
   // UV image of d projected onto the plane, as a unit vector. With m = c x d and
   // g_u = du1·e2 - du2·e1, the u component times c·c is m·g_u, which equals du1·B1 + du2·B2.
   function automatic void major_axis(krl_hit_req_t req, real uv[6], inout detail_t detail);
@@ -583,7 +657,14 @@ class krl_ref_model;
     length = $sqrt((image_u.hi / scale) ** 2 + (image_v.hi / scale) ** 2);
     detail.axis_u = image_u.hi / scale / length;
     detail.axis_v = image_v.hi / scale / length;
-    detail.axis_components = perpendicular_norm >= pow2(-10) * face_norm * dir_norm;
+
+    // Components are held to the exact value only where a float64 evaluation comes within 2^-12
+    // of it. The double-double value above stands for the exact one.
+    detail.axis_float64_close = axis_float64(req, uv, detail.axis_float64_u, detail.axis_float64_v)
+        && magnitude(detail.axis_float64_u - detail.axis_u) <= pow2(-12) &&
+        magnitude(detail.axis_float64_v - detail.axis_v) <= pow2(-12);
+    detail.axis_components = perpendicular_norm >= pow2(-10) * face_norm * dir_norm &&
+        detail.axis_float64_close;
   endfunction
 
   // FP32 position on a number line without denormals, zero at the origin
@@ -688,6 +769,7 @@ class krl_ref_model;
     if (detail.axis_fixed) axis_fixed_checks++;
     else axis_length_checks++;
     if (!detail.axis_fixed && detail.axis_components) axis_component_checks++;
+    if (!detail.axis_fixed && !detail.axis_float64_close) axis_float64_far++;
     if (expected.status != KrlStOk) return;
     minor_checks++;
     if (minor_accuracy != null && detail.minor_in_range) begin
@@ -797,6 +879,8 @@ class krl_ref_model;
              gamma_exact_checks, gamma_bound_checks, side_ambiguous_checks);
     $display("model: lod_minor %0d checks, axis %0d fixed, %0d length and %0d component checks",
              minor_checks, axis_fixed_checks, axis_length_checks, axis_component_checks);
+    $display("model: %0d axes whose float64 evaluation is more than 2^-12 from the exact one",
+             axis_float64_far);
     $display("model: lod %0d and lod_minor %0d checked for their exact code", lod_fixed_checks,
              minor_fixed_checks);
   endfunction
