@@ -23,8 +23,9 @@ The testbench in ``dv/tb/`` drives the block as its neighbours would:
   plane and a concave mirror mesh), with warps interleaved or with the 32
   lanes of one warp back to back,
 * an AXI memory model serves both read ports with random latency (uniform over
-  50 to 200 cycles by default), reordering across IDs, interleaved beats,
-  random stalls and injected SLVERR and DECERR,
+  50 to 200 cycles by default) or, where a test sets it, a fixed number of
+  cycles from the AR handshake to the RLAST handshake, with reordering across
+  IDs, interleaved beats, random stalls and injected SLVERR and DECERR,
 * a texture-unit model stalls the response port at random,
 * an APB driver writes and reads the registers and keeps a shadow of them.
 
@@ -270,11 +271,12 @@ run as for any other test.
        least one, the intermediate or the new one.
    * - ``latency``
      - 300 descriptor hits one at a time, after a warm-up that fetches each
-       texture. A response must leave within the read latency (AR to RLAST)
-       plus 40 cycles of the accept. Only hits that the limit covers are
-       measured (descriptor filled before the accept, no older hit of the warp
-       unanswered, texture unit ready until the response, as the ports show
-       them). The others are counted by reason, and at least half must be
+       texture. A response must leave within the read latency plus 40 cycles
+       of the accept. The read latency is counted from the cycle after the
+       accept to the RLAST handshake, so cycles with ``ARREADY`` low count as
+       read latency. Only hits that the limit covers are measured (descriptor
+       filled before the accept, no older hit of the warp unanswered, texture
+       unit ready until the response, as the ports show them). The others are counted by reason, and at least half must be
        measured. A hit accepted with at most 8 unanswered must take the next
        AXI ID in turn, which checks the tag allocation order.
    * - ``latency_warps``

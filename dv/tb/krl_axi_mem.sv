@@ -33,6 +33,10 @@ module krl_axi_mem
   int unsigned interleaved = 0;
   int unsigned overtaken = 0;
 
+  // Set by a test to answer every read exactly this many cycles from its AR handshake to its
+  // RLAST handshake, at least one cycle per beat. Zero draws the latency from the knobs.
+  int unsigned fixed_latency = 0;
+
   // Completed reads by address, for the latency measurement
   longint unsigned read_latency[logic [AddrW-1:0]];
   longint unsigned read_done[logic [AddrW-1:0]];
@@ -97,7 +101,14 @@ module krl_axi_mem
         txn.address = araddr_i;
         txn.beats = 32'(arlen_i) + 1;
         txn.ar_cycle = cycle;
-        txn.due_cycle = cycle + 64'(draw_latency());
+        if (fixed_latency != 0) begin
+          if (fixed_latency < txn.beats)
+            tb_error(
+                $sformatf(
+                "%s: fixed latency %0d below the burst's %0d beats", Name, fixed_latency, txn.beats
+                ));
+          txn.due_cycle = cycle + 64'(fixed_latency) - 64'(txn.beats);
+        end else txn.due_cycle = cycle + 64'(draw_latency());
         for (int beat = 0; beat < txn.beats; beat++) begin
           beat_address = araddr_i + AddrW'(beat * BeatBytes);
           if (!memory.written(beat_address))

@@ -91,9 +91,12 @@ function automatic int unsigned cycles_within(ref longint unsigned cycles[$],
 endfunction
 
 // How a hit stood against the conditions of the latency limit
+// The read latency runs from the cycle after the accept to the RLAST handshake, so cycles in
+// which ARREADY is held low count as read latency.
 typedef struct {
   bit read_seen;
   longint unsigned read_latency;
+  longint unsigned ar_to_rlast;
   longint unsigned extra;
   int unsigned r_held;
   bit desc_cached;
@@ -112,11 +115,13 @@ function automatic hit_latency_t classify_hit(krl_hit_item item);
   result.read_seen = attr_reads.exists(item.req.rec_addr) && attr_reads[item.req.rec_addr].done &&
       attr_reads[item.req.rec_addr].ar_cycle >= item.accept_cycle;
   result.read_latency = 0;
+  result.ar_to_rlast = 0;
   result.extra = 0;
   result.r_held = 0;
   if (result.read_seen) begin
     port_read_t read = attr_reads[item.req.rec_addr];
-    result.read_latency = read.rlast_cycle - read.ar_cycle;
+    result.read_latency = read.rlast_cycle - item.accept_cycle - 1;
+    result.ar_to_rlast = read.rlast_cycle - read.ar_cycle;
     result.extra = item.response_cycle - item.accept_cycle - result.read_latency;
     result.r_held = read.r_held;
   end
@@ -235,10 +240,10 @@ endfunction
 function automatic string latency_exclusion(krl_hit_item item, hit_latency_t result,
                                             int unsigned ahead);
   if (!result.read_seen) return "no attribute read";
-  if (result.read_latency != attr_mem.read_latency[item.req.rec_addr])
+  if (result.ar_to_rlast != attr_mem.read_latency[item.req.rec_addr])
     tb_error($sformatf(
              "latency: port monitor read %0d cycles, memory model %0d",
-             result.read_latency,
+             result.ar_to_rlast,
              attr_mem.read_latency[item.req.rec_addr]
              ));
   if (!result.desc_cached) return {"descriptor ", result.desc_state};

@@ -969,7 +969,7 @@ function automatic bit warp_idle(int unsigned warp);
 endfunction
 
 // Other hits whose RLAST or response came close to a slow hit's own
-function automatic void report_slow_hit(krl_hit_item slow, longint unsigned extra);
+function automatic void report_slow_hit(krl_hit_item slow, hit_latency_t result);
   longint unsigned done = attr_mem.read_done[slow.req.rec_addr];
   int unsigned earlier = 0, later = 0, responses = 0;
   foreach (scoreboard.returned[i]) begin
@@ -983,7 +983,7 @@ function automatic void report_slow_hit(krl_hit_item slow, longint unsigned extr
       responses++;
   end
   $display("latency_warps: warp %0d is %0d cycles beyond its read of %0d (%0d from accept)",
-           slow.req.warp, extra, attr_mem.read_latency[slow.req.rec_addr],
+           slow.req.warp, result.extra, result.read_latency,
            slow.response_cycle - slow.accept_cycle);
   $display("  other RLASTs: %0d in the 8 cycles up to its own, %0d in the 4 after", earlier, later);
   $display("  other responses in the 8 cycles before its own: %0d", responses);
@@ -1030,8 +1030,8 @@ task automatic test_latency_warps();
         tb_error("latency_warps: no attribute read seen for a hit");
         continue;
       end
-      extra = item.response_cycle - item.accept_cycle - attr_mem.read_latency[item.req.rec_addr];
       result = classify_hit(item);
+      extra = result.extra;
       ahead = older_at_accept(item);
       exclusion = latency_exclusion(item, result, ahead);
       if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
@@ -1043,7 +1043,7 @@ task automatic test_latency_warps();
       end
       if (extra > 40) begin
         over++;
-        if (over <= 5) report_slow_hit(item, extra);
+        if (over <= 5) report_slow_hit(item, result);
       end
       worst = extra > worst ? extra : worst;
       total += real'(extra);
@@ -1145,8 +1145,8 @@ task automatic test_latency();
       tb_error("latency: no attribute read seen for a hit");
       continue;
     end
-    extra = scoreboard.last_latency - attr_mem.read_latency[item.req.rec_addr];
     result = classify_hit(item);
+    extra = result.extra;
     ahead = older_at_accept(item);
     exclusion = latency_exclusion(item, result, ahead);
     if (latency_trace > 1 || (latency_trace != 0 && (extra > 40 || exclusion != "")))
