@@ -112,6 +112,11 @@ Every test ends by watching the hit response port for 500 cycles with no hit
 in flight, and a response valid in that time fails it. Response valid is also
 checked low in reset and in cycle 0 with the readies.
 
+The directed tests ``degen_cancel``, ``axis_needle`` and ``range_extreme``
+report their hits that differ from the model in one error line, which names
+each such hit with the first field that differs. The details of each hit are
+printed on lines of their own.
+
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
 as known only when the run ends normally and every error line of its log
@@ -284,6 +289,22 @@ run as for any other test.
        holding one descriptor hit at a time, so that each hit is its warp's
        head while others compete for dispatch. Every hit must be measured and
        hit in the cache, and the tag order is checked as in ``latency``.
+   * - ``latency_short``
+     - One hit at a time on a cached texture, four at each fixed read latency
+       of 2, 8, 16, 24, 28, 32 and 64 cycles from AR to RLAST, with
+       ``ARREADY`` and the texture unit always ready. Each must meet the
+       limit of ``latency``. A two-beat read takes at least 2 cycles, so 2 is
+       the shortest read. ``latency_short`` is a known failure in both builds.
+   * - ``latency_fill``
+     - Attribute reads of exactly 61 cycles and descriptor fills of exactly
+       200. Warps 0 to 30 each send one hit on a texture that is not cached,
+       so that its fill releases 31 warp heads at once, and warp 31 sends a
+       hit on a cached texture 21 cycles before the fill returns. The round is
+       repeated with warp 31's hit from 60 cycles before the return to 70
+       after it in steps of 5, and with 28 warps released and the other four
+       sending cached hits 6 cycles apart, from 40 cycles before the return to
+       40 after in steps of 10. Every cached hit is its warp's head and must
+       meet the limit of ``latency``.
    * - ``throughput``, ``throughput_burst``
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
@@ -293,6 +314,32 @@ run as for any other test.
        Each run prints the even cycles without an accept by cause, the mean
        tag occupancy and the tag life by stage. ``throughput_burst`` is a
        known failure.
+   * - ``degen_cancel``
+     - Ten hits whose world cross product is exactly zero while its products
+       span far more than 2^50: p1 = p2 with p0 2^50 to 2^80 away in
+       magnitude, either way round and with mixed magnitudes across the axes,
+       p0 = p1, and e2 equal to 8, 16, 2^20 and -4 times e1. The model must
+       give ``KrlStWorldDegen`` for each, and the block must return it with λ
+       and λ_minor at ``LOD_MAX`` and the axis (1, 0).
+   * - ``axis_needle``
+     - A needle UV map with u0 about -5.3·10^7, the other coordinates near
+       10^-4 and \|d projected\| = 0.0059·\|d\|, and six needle maps drawn
+       from the seed, three with a large u0 and three with a large v0 (2^24 to
+       2^28 times the other coordinates), with d projected nearly along
+       p2 - p1. A drawn map is kept when the model checks its axis by
+       component and rounding B1 and B2 to FP32 would move a component by more
+       than 2^-6. Every field is checked against the model, and without the
+       anisotropic footprint the axis must be zero.
+   * - ``range_extreme``
+     - Five hits whose intermediates leave the FP32 range: a component of c
+       beyond it, 2·w_hit/D below it (world scale about 2^50) and above it
+       (world scale about 2^-30), c·c beyond it with ``secondary`` clear, and
+       coordinates from 2^-110 to 2^80 in one triangle. Every field is checked
+       against the model. The model's ``γ_out`` of the second and third hits
+       (1.539·10^-28 and -1.761·10^32) and its axis of the last two ((0.9586,
+       -0.2848) and (0.1026, 0.9947)) are checked first against the values the
+       cases were written with. ``range_extreme`` is a known failure in both
+       builds.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit

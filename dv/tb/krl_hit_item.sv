@@ -18,6 +18,7 @@ class krl_hit_item;
   longint unsigned response_cycle;
   krl_hit_rsp_t seen;
   bit returned = 0;
+  string mismatch = "";
   int unsigned idle_before = 0;
   int group = -1;
   real w_hit_magnitude;

@@ -22,6 +22,9 @@ class krl_scoreboard;
   longint unsigned latency_max = 0;
   real latency_sum = 0;
 
+  // Set by tests that report their directed hits' mismatches in one line of their own
+  bit hold_mismatches = 0;
+
   // Monotonic groups
   real group_w[int][$];
   int group_lod[int][$];
@@ -115,29 +118,33 @@ class krl_scoreboard;
       end
     end
     if (match < 0) begin
+      string report;
       mismatches++;
-      tb_error($sformatf(
-               "hit warp %0d lane %0d mismatch: %s\n  request  %s\n  record   %p\n  desc     %h fetch_err %0d desc_err %0d regs %s\n  expected %s\n  seen     %s",
-               seen.warp,
-               seen.lane,
-               first_reason,
-               format_req(
-                   item.req
-               ),
-               item.record,
-               item.desc[0],
-               item.fetch_err,
-               item.desc_err,
-               format_regs(
-                   item.regs
-               ),
-               format_rsp(
-                   item.expected[0]
-               ),
-               format_rsp(
-                   seen
-               )
-               ));
+      item.mismatch = first_reason;
+      report = $sformatf(
+          "hit warp %0d lane %0d mismatch: %s\n  request  %s\n  record   %p\n  desc     %h fetch_err %0d desc_err %0d regs %s\n  expected %s\n  seen     %s",
+          seen.warp,
+          seen.lane,
+          first_reason,
+          format_req(
+              item.req
+          ),
+          item.record,
+          item.desc[0],
+          item.fetch_err,
+          item.desc_err,
+          format_regs(
+              item.regs
+          ),
+          format_rsp(
+              item.expected[0]
+          ),
+          format_rsp(
+              seen
+          )
+      );
+      if (hold_mismatches) $display("%0t: %s", $time, report);
+      else tb_error(report);
       match = 0;
     end
     if (item.in_range[match]) begin
@@ -148,7 +155,7 @@ class krl_scoreboard;
       group_w[item.group].push_back(item.w_hit_magnitude);
       group_lod[item.group].push_back(int'(seen.lod));
     end
-    item.details.delete();
+    if (!hold_mismatches) item.details.delete();
   endfunction
 
   // Reset drops every hit in flight

@@ -1491,6 +1491,11 @@ task automatic run_test(string name);
     "error_backpressure": test_error_backpressure();
     "quiet_burst": test_quiet_burst();
     "dir_scale": test_dir_scale();
+    "latency_short": test_latency_short();
+    "latency_fill": test_latency_fill();
+    "degen_cancel": test_degen_cancel();
+    "axis_needle": test_axis_needle();
+    "range_extreme": test_range_extreme();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();
