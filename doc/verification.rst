@@ -114,8 +114,8 @@ checked low in reset and in cycle 0 with the readies.
 
 The directed tests ``degen_cancel``, ``axis_needle`` and ``range_extreme``
 report their hits that differ from the model in one error line, which names
-each such hit with the first field that differs. The details of each hit are
-printed on lines of their own.
+each such hit with every field that fails its check. The details of each hit
+are printed on lines of their own.
 
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
@@ -281,9 +281,10 @@ run as for any other test.
        accept to the RLAST handshake, so cycles with ``ARREADY`` low count as
        read latency. Only hits that the limit covers are measured (descriptor
        filled before the accept, no older hit of the warp unanswered, texture
-       unit ready until the response, as the ports show them). The others are counted by reason, and at least half must be
-       measured. A hit accepted with at most 8 unanswered must take the next
-       AXI ID in turn, which checks the tag allocation order.
+       unit ready until the response, as the ports show them). The others
+       are counted by reason, and at least half must be measured. A hit
+       accepted with at most 8 unanswered must take the next AXI ID in turn,
+       which checks the tag allocation order.
    * - ``latency_warps``
      - The same limit with 4, 12 and 32 warps, 600 hits each, every warp
        holding one descriptor hit at a time, so that each hit is its warp's
