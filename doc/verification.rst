@@ -23,8 +23,9 @@ The testbench in ``dv/tb/`` drives the block as its neighbours would:
   plane and a concave mirror mesh), with warps interleaved or with the 32
   lanes of one warp back to back,
 * an AXI memory model serves both read ports with random latency (uniform over
-  50 to 200 cycles by default), reordering across IDs, interleaved beats,
-  random stalls and injected SLVERR and DECERR,
+  50 to 200 cycles by default) or, where a test sets it, a fixed number of
+  cycles from the AR handshake to the RLAST handshake, with reordering across
+  IDs, interleaved beats, random stalls and injected SLVERR and DECERR,
 * a texture-unit model stalls the response port at random,
 * an APB driver writes and reads the registers and keeps a shadow of them.
 
@@ -56,9 +57,21 @@ Each field is held to a bound around the model's value:
   of κ passes where \|(n̂0 + n̂1 + n̂2)·d\| ≤ 3·2^-16·\|d\|,
 * the major axis must be the fixed (1, 0) where the model gives it (statuses
   other than OK, and d along the normal), and otherwise must have length 1
-  within 2^-10 and, where the projection of d onto the triangle plane keeps at
-  least 2^-10 of its length, components within 2^-10 of the model's. In
-  builds without the anisotropic footprint it must be zero.
+  within 2^-10. Its components must be within 2^-10 of the exact axis where
+  the projection of d onto the triangle plane keeps at least 2^-10 of its
+  length and a float64 evaluation of the interface's formula (B1 and B2, with
+  d scaled so that its largest component lies in [1, 2)) comes within 2^-12
+  of the exact axis. In builds without the anisotropic footprint it must be
+  zero.
+
+The model takes the exact axis from double-double arithmetic (about 106 bits).
+Where the float64 evaluation agrees with it to 2^-12, the double-double error
+is smaller still by about 2^-53, so it stands for the exact value. Where the
+two disagree by more, only the length is checked. The world and UV cross
+products are formed from the expansion p0 × p1 + p1 × p2 + p2 × p0, whose
+products are exact in float64 and are summed without rounding until the end,
+so an exactly zero cross product comes out as zero and a large one is rounded
+once.
 
 The float64 values behind a prediction (the bounds of ``γ_out``, the axis and
 whether λ must match exactly) stay with the hit that was predicted and are
@@ -98,6 +111,11 @@ hits in flight that may be of that kind, and likewise for each status bit.
 Every test ends by watching the hit response port for 500 cycles with no hit
 in flight, and a response valid in that time fails it. Response valid is also
 checked low in reset and in cycle 0 with the readies.
+
+The directed tests ``degen_cancel``, ``axis_needle`` and ``range_extreme``
+report their hits that differ from the model in one error line, which names
+each such hit with every field that fails its check. The details of each hit
+are printed on lines of their own.
 
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
@@ -258,18 +276,36 @@ run as for any other test.
        least one, the intermediate or the new one.
    * - ``latency``
      - 300 descriptor hits one at a time, after a warm-up that fetches each
-       texture. A response must leave within the read latency (AR to RLAST)
-       plus 40 cycles of the accept. Only hits that the limit covers are
-       measured (descriptor filled before the accept, no older hit of the warp
-       unanswered, texture unit ready until the response, as the ports show
-       them). The others are counted by reason, and at least half must be
-       measured. A hit accepted with at most 8 unanswered must take the next
-       AXI ID in turn, which checks the tag allocation order.
+       texture. A response must leave within the read latency plus 40 cycles
+       of the accept. The read latency is counted from the cycle after the
+       accept to the RLAST handshake, so cycles with ``ARREADY`` low count as
+       read latency. Only hits that the limit covers are measured (descriptor
+       filled before the accept, no older hit of the warp unanswered, texture
+       unit ready until the response, as the ports show them). The others
+       are counted by reason, and at least half must be measured. A hit
+       accepted with at most 8 unanswered must take the next AXI ID in turn,
+       which checks the tag allocation order.
    * - ``latency_warps``
      - The same limit with 4, 12 and 32 warps, 600 hits each, every warp
        holding one descriptor hit at a time, so that each hit is its warp's
        head while others compete for dispatch. Every hit must be measured and
        hit in the cache, and the tag order is checked as in ``latency``.
+   * - ``latency_short``
+     - One hit at a time on a cached texture, four at each fixed read latency
+       of 2, 8, 16, 24, 28, 32 and 64 cycles from AR to RLAST, with
+       ``ARREADY`` and the texture unit always ready. Each must meet the
+       limit of ``latency``. A two-beat read takes at least 2 cycles, so 2 is
+       the shortest read. ``latency_short`` is a known failure in both builds.
+   * - ``latency_fill``
+     - Attribute reads of exactly 61 cycles and descriptor fills of exactly
+       200. Warps 0 to 30 each send one hit on a texture that is not cached,
+       so that its fill releases 31 warp heads at once, and warp 31 sends a
+       hit on a cached texture 21 cycles before the fill returns. The round is
+       repeated with warp 31's hit from 60 cycles before the return to 70
+       after it in steps of 5, and with 28 warps released and the other four
+       sending cached hits 6 cycles apart, from 40 cycles before the return to
+       40 after in steps of 10. Every cached hit is its warp's head and must
+       meet the limit of ``latency``.
    * - ``throughput``, ``throughput_burst``
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
@@ -288,6 +324,32 @@ run as for any other test.
        figure of the known issue for the build fails with an error that the
        known-failure pattern does not match, and the pattern matches no rate
        below the lower figure of either build.
+   * - ``degen_cancel``
+     - Ten hits whose world cross product is exactly zero while its products
+       span far more than 2^50: p1 = p2 with p0 2^50 to 2^80 away in
+       magnitude, either way round and with mixed magnitudes across the axes,
+       p0 = p1, and e2 equal to 8, 16, 2^20 and -4 times e1. The model must
+       give ``KrlStWorldDegen`` for each, and the block must return it with λ
+       and λ_minor at ``LOD_MAX`` and the axis (1, 0).
+   * - ``axis_needle``
+     - A needle UV map with u0 about -5.3·10^7, the other coordinates near
+       10^-4 and \|d projected\| = 0.0059·\|d\|, and six needle maps drawn
+       from the seed, three with a large u0 and three with a large v0 (2^24 to
+       2^28 times the other coordinates), with d projected nearly along
+       p2 - p1. A drawn map is kept when the model checks its axis by
+       component and rounding B1 and B2 to FP32 would move a component by more
+       than 2^-6. Every field is checked against the model, and without the
+       anisotropic footprint the axis must be zero.
+   * - ``range_extreme``
+     - Five hits whose intermediates leave the FP32 range: a component of c
+       beyond it, 2·w_hit/D below it (world scale about 2^50) and above it
+       (world scale about 2^-30), c·c beyond it with ``secondary`` clear, and
+       coordinates from 2^-110 to 2^80 in one triangle. Every field is checked
+       against the model. The model's ``γ_out`` of the second and third hits
+       (1.539·10^-28 and -1.761·10^32) and its axis of the last two ((0.9586,
+       -0.2848) and (0.1026, 0.9947)) are checked first against the values the
+       cases were written with. ``range_extreme`` is a known failure in both
+       builds.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit
