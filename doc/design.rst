@@ -232,7 +232,7 @@ Geometry and the special-function unit
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums a
-parameter number of signed FP32 products (2 to 11 in this design, in nine
+parameter number of signed FP32 products (2 to 11 in this design, in ten
 parameter sets) with a single rounding, six cycles after its operands. It
 holds no logic of its own and wires one ``krl_fp_sop_term`` per product into
 one ``krl_fp_sop_sum``:

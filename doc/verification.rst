@@ -500,8 +500,14 @@ Unit testbenches
        the real SFU lanes, in all four combinations of the two switches.
        ``γ_out`` must meet the top-level bound, κ must have the right sign on
        spheres hit from outside and inside, and the axis must be within 2^-10
-       on slivers and ordinary triangles. λ is not checked there, and λ_minor
-       only against λ (at most 4 levels below it).
+       on slivers, ordinary triangles and needle UV maps (one coordinate 2^16
+       to 2^30 times the others), against a double-double evaluation of B1
+       and B2 wherever float64 comes within 2^-12 of it. λ is not checked
+       there, and λ_minor only against λ (at most 4 levels below it). A third
+       testbench (``tb_krl_fp_sop``) checks ``res_o`` and ``res_lo_o`` of
+       sixteen parameter sets of ``krl_fp_sop`` bit for bit against a model on
+       640-bit integers, with exact zeros, correct rounding and the bound for
+       products that lose bits checked from the exact sum.
    * - ``sfu``
      - log2, reciprocal and reciprocal square root against float64 within 2^-20
        (absolute for log2, relative for the others), over every mantissa of a
