@@ -646,8 +646,8 @@ Results
 
 The figures come from ``make coverage`` over the part of ``make test`` that it
 reads, which is every unit testbench and every top-level test of the default
-and minimal builds, all instrumented. After the exclusions, 100% of 989 lines
-and 99.3% of 958 branches were covered, every file has 100% of its lines, and
+and minimal builds, all instrumented. After the exclusions, 100% of 1,006 lines
+and 99.3% of 974 branches were covered, every file has 100% of its lines, and
 all 135 cover points were hit. Five files are below 100% of their branches.
 
 .. table:: Files below 100% of branches (``make coverage``)
@@ -658,8 +658,8 @@ all 135 cover points were hit. Five files are below 100% of their branches.
    ``rtl/krl_oct_decode.sv``    12        91.7%     1
    ``rtl/krl_major_axis.sv``    29        93.1%     2
    ``rtl/krl_curvature.sv``     40        95.0%     2
-   ``rtl/krl_dispatch.sv``      46        97.8%     1
-   ``rtl/krl_geom_pos.sv``      57        98.2%     1
+   ``rtl/krl_dispatch.sv``      52        98.1%     1
+   ``rtl/krl_geom_pos.sv``      59        98.3%     1
    ===========================  ========  ========  =========
 
 Six of the seven open arms are in the triangle geometry: the zero input of
@@ -676,12 +676,10 @@ counter in ``krl_dispatch``, which only runs if the wait bound that its
 assertion checks is exceeded.
 
 ``make coverage`` also lists the cover points that no top-level test hits.
-These are the three points of ``krl_fp_mul_cover``, which only the operator
-bench of the geometry unit testbench reaches (9,224 saturations, 7,211 flushes and 7,719 rounding
-carries). No product of the units themselves (F and F · q in
-``krl_geom_pos`` and the scaled dots in ``krl_curvature``) saturates, flushes
-or carries in any unit or top-level test. Every point of ``krl_fp_sop_cover``
-is hit at the top level.
+The only one is the rounding carry of ``krl_fp_mul_cover`` (``carry_c``),
+which the unit testbenches reach 14,988 times. The saturation and flush points
+of the same module are hit at the top level. Every point of
+``krl_fp_sop_cover`` is hit at the top level.
 
 Formal proofs
 =============
