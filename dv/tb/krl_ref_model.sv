@@ -163,8 +163,9 @@ class krl_ref_model;
     error = ((a_high * b_high - product) + a_high * b_low + a_low * b_high) + a_low * b_low;
   endfunction
 
-  // Sum of exact terms, kept as a growing expansion of non-overlapping parts so that only the
-  // final sum of the parts is rounded. An exactly zero sum comes out as zero.
+  // Sum of exact terms, kept as a growing expansion of non-overlapping parts. Only the final
+  // summation of the parts, smallest first, rounds, so the result is within about one ulp of
+  // the exact sum, and an exactly zero sum comes out as zero.
   static function automatic real exact_sum(real terms[$]);
     real parts[$], grown[$], carry, sum, error, result;
     foreach (terms[i]) begin
@@ -420,7 +421,7 @@ class krl_ref_model;
       return rsp;
     end
 
-    // World and UV cross products, each rounded once from its exact value
+    // World and UV cross products, each within about one ulp of its exact value
     // The edges kept for the curvature term are exact in float64 when the two coordinates'
     // exponents differ by 29 or less. Beyond that a difference is rounded once, to a relative
     // error of 2^-53.
