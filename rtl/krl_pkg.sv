@@ -246,32 +246,9 @@ package krl_pkg;
     fp32_t [2:0][2:0] pos;
   } krl_pos_in_t;
 
-  // Position-phase results, one cone table row
-  typedef struct packed {
-    fp32_t       w_hit;
-    fp32_t       gamma;
-    krl_log_t    log_w;
-    krl_log_t    log_cd;
-    krl_log_t    log_cc;
-    krl_log_t    log_dd;
-    logic        w_zero;
-    logic        cd_zero;
-    logic        cc_zero;
-    // Curvature: q1 and q2 scaled by 2 * w_hit / D, and the direction
-    fp32_t [2:0] curv_q1;
-    fp32_t [2:0] curv_q2;
-    fp32_t [2:0] curv_dir;
-    // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
-    fp32_t       axis_b1;
-    fp32_t       axis_b2;
-    fp32_t       axis_b1_lo;
-    fp32_t       axis_b2_lo;
-  } krl_cone_entry_t;
-
-  // Cone table field groups, stored only in the builds that use them
+  // Cone table field groups, each in its own table and written when it is ready
   typedef struct packed {
     fp32_t    w_hit;
-    fp32_t    gamma;
     krl_log_t log_w;
     krl_log_t log_cd;
     krl_log_t log_cc;
@@ -281,18 +258,25 @@ package krl_pkg;
     logic     cc_zero;
   } krl_cone_base_t;
 
+  // Curvature: q1 = 2 p1 - p0 - p2, q2 = 2 p2 - p0 - p1 and the scaled direction
   typedef struct packed {
-    fp32_t [2:0] curv_q1;
-    fp32_t [2:0] curv_q2;
-    fp32_t [2:0] curv_dir;
-  } krl_cone_curv_t;
+    fp32_t [2:0] q1;
+    fp32_t [2:0] q2;
+    fp32_t [2:0] dir;
+  } krl_cone_qdir_t;
 
+  // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
   typedef struct packed {
     fp32_t axis_b1;
     fp32_t axis_b2;
     fp32_t axis_b1_lo;
     fp32_t axis_b2_lo;
   } krl_cone_aniso_t;
+
+  localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
+  localparam int unsigned ConeQdirW = $bits(krl_cone_qdir_t);
+  localparam int unsigned ConeFW = $bits(fp32_t);
+  localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
 
   // Per-hit state handed to the attribute phase at dispatch
   typedef struct packed {
@@ -301,18 +285,19 @@ package krl_pkg;
     krl_status_e        status;
     logic               fetch_err;
     logic               desc_err;
+    fp32_t              gamma;
   } krl_disp_info_t;
 
+  // The cone groups join the attribute phase on their own ports, at fixed cycles
   typedef struct packed {
-    krl_disp_info_t  info;
-    krl_cone_entry_t cone;
-    krl_record_t     record;
-    krl_desc_t       desc;
+    krl_disp_info_t info;
+    krl_record_t    record;
+    krl_desc_t      desc;
   } krl_attr_in_t;
 
   typedef struct packed {
     krl_disp_info_t   info;
-    krl_cone_entry_t  cone;
+    krl_cone_base_t   cone;
     krl_log_t         log_auv;
     logic             auv_zero;
     krl_log_t         log_wh;
@@ -321,6 +306,69 @@ package krl_pkg;
     logic [AxisW-1:0] axis_u;
     logic [AxisW-1:0] axis_v;
   } krl_attr_out_t;
+
+  // Hit schedule
+  // Position cycles count from the cycle in which krl_geom_pos takes the hit (acceptance + 2),
+  // attribute cycles from the cycle in which krl_geom_attr takes it (dispatch + 1). A group is
+  // written at the end of its write cycle and read at its read cycle, with the data there one
+  // cycle later. The position phase reports the tag at pos_ok, the tag can be picked in the next
+  // cycle and dispatched in the one after, so attribute cycle j is at least position cycle
+  // pos_ok + 3 + j.
+  typedef struct packed {
+    int unsigned pos_ok;
+    int unsigned base_wr;
+    int unsigned qdir_wr;
+    int unsigned f_wr;
+    int unsigned aniso_wr;
+    int unsigned base_rd;
+    int unsigned qdir_rd;
+    int unsigned f_rd;
+    int unsigned aniso_rd;
+    int unsigned attr_end;
+  } krl_sched_t;
+
+  localparam int unsigned SchedDispatchGap = 3;
+
+  // The late cone fields (gamma_out, axis) reach the cone update at attr_end, two cycles after
+  // the base group. Groups a build leaves out have zero cycles.
+  function automatic krl_sched_t krl_schedule(krl_cfg_t cfg);
+    krl_sched_t sched;
+    sched = '0;
+    sched.base_wr = 26;
+    sched.attr_end = cfg.en_curvature ? 27 : 19;
+    sched.base_rd = sched.attr_end - 3;
+    if (cfg.en_curvature) begin
+      sched.qdir_wr = 8;
+      sched.f_wr    = 21;
+      sched.qdir_rd = 2;
+      sched.f_rd    = 15;
+    end
+    if (cfg.en_aniso) begin
+      sched.aniso_wr = 16;
+      sched.aniso_rd = cfg.en_curvature ? 10 : 2;
+    end
+    sched.pos_ok = cfg.en_curvature ? 4 : cfg.en_aniso ? 12 : 8;
+    return sched;
+  endfunction
+
+  // Every read of a group comes at least one cycle after its write
+  function automatic bit sched_write_first(krl_cfg_t cfg);
+    krl_sched_t  sched;
+    int unsigned first_read;
+    sched = krl_schedule(cfg);
+    first_read = sched.pos_ok + SchedDispatchGap;
+    if (first_read + sched.base_rd <= sched.base_wr) begin
+      return 1'b0;
+    end
+    if (cfg.en_curvature && (first_read + sched.qdir_rd <= sched.qdir_wr
+        || first_read + sched.f_rd <= sched.f_wr)) begin
+      return 1'b0;
+    end
+    if (cfg.en_aniso && first_read + sched.aniso_rd <= sched.aniso_wr) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Finished hit result, one reorder-buffer row
   typedef struct packed {
@@ -503,97 +551,18 @@ package krl_pkg;
   endfunction
 
   // Stored rows
-  // A cone table or reorder-buffer row holds only the field groups of the build's features. The
-  // unpacked entry and result types keep every field, and the groups a build leaves out are
-  // zero there, so synthesis removes them. The one exception is the minor level, which equals
-  // the level in a build without the anisotropic footprint.
-  localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
-  localparam int unsigned ConeCurvW = $bits(krl_cone_curv_t);
-  localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
-  localparam int unsigned ConeRowMaxW = ConeBaseW + ConeCurvW + ConeAnisoW;
+  // A reorder-buffer row holds only the field groups of the build's features. The unpacked
+  // result type keeps every field, and the groups a build leaves out are zero there, so
+  // synthesis removes them. The one exception is the minor level, which equals the level in a
+  // build without the anisotropic footprint.
   localparam int unsigned ResultBaseW = $bits(krl_result_base_t);
   localparam int unsigned ResultAnisoW = $bits(krl_result_aniso_t);
   localparam int unsigned ResultRowMaxW = ResultBaseW + ResultAnisoW;
 
-  typedef logic [ConeRowMaxW-1:0] krl_cone_row_t;
   typedef logic [ResultRowMaxW-1:0] krl_result_row_t;
-
-  function automatic int unsigned cone_row_w(krl_cfg_t cfg);
-    return ConeBaseW + (cfg.en_curvature ? ConeCurvW : 0) + (cfg.en_aniso ? ConeAnisoW : 0);
-  endfunction
 
   function automatic int unsigned result_row_w(krl_cfg_t cfg);
     return ResultBaseW + (cfg.en_aniso ? ResultAnisoW : 0);
-  endfunction
-
-  function automatic krl_cone_row_t cone_row_pack(krl_cfg_t cfg, krl_cone_entry_t cone);
-    krl_cone_base_t  base;
-    krl_cone_curv_t  curv;
-    krl_cone_aniso_t aniso;
-    krl_cone_row_t   row;
-    base.w_hit    = cone.w_hit;
-    base.gamma    = cone.gamma;
-    base.log_w    = cone.log_w;
-    base.log_cd   = cone.log_cd;
-    base.log_cc   = cone.log_cc;
-    base.log_dd   = cone.log_dd;
-    base.w_zero   = cone.w_zero;
-    base.cd_zero  = cone.cd_zero;
-    base.cc_zero  = cone.cc_zero;
-    curv.curv_q1  = cone.curv_q1;
-    curv.curv_q2  = cone.curv_q2;
-    curv.curv_dir = cone.curv_dir;
-    aniso.axis_b1 = cone.axis_b1;
-    aniso.axis_b2 = cone.axis_b2;
-    aniso.axis_b1_lo = cone.axis_b1_lo;
-    aniso.axis_b2_lo = cone.axis_b2_lo;
-
-    row = ConeRowMaxW'(base);
-    if (cfg.en_curvature) begin
-      row = (row << ConeCurvW) | ConeRowMaxW'(curv);
-    end
-    if (cfg.en_aniso) begin
-      row = (row << ConeAnisoW) | ConeRowMaxW'(aniso);
-    end
-    return row;
-  endfunction
-
-  function automatic krl_cone_entry_t cone_row_unpack(krl_cfg_t cfg, krl_cone_row_t row);
-    krl_cone_base_t  base;
-    krl_cone_curv_t  curv;
-    krl_cone_aniso_t aniso;
-    krl_cone_entry_t cone;
-    krl_cone_row_t   rest;
-    rest  = row;
-    aniso = '0;
-    curv  = '0;
-    if (cfg.en_aniso) begin
-      aniso = rest[ConeAnisoW-1:0];
-      rest  = rest >> ConeAnisoW;
-    end
-    if (cfg.en_curvature) begin
-      curv = rest[ConeCurvW-1:0];
-      rest = rest >> ConeCurvW;
-    end
-    base            = rest[ConeBaseW-1:0];
-
-    cone.w_hit      = base.w_hit;
-    cone.gamma      = base.gamma;
-    cone.log_w      = base.log_w;
-    cone.log_cd     = base.log_cd;
-    cone.log_cc     = base.log_cc;
-    cone.log_dd     = base.log_dd;
-    cone.w_zero     = base.w_zero;
-    cone.cd_zero    = base.cd_zero;
-    cone.cc_zero    = base.cc_zero;
-    cone.curv_q1    = curv.curv_q1;
-    cone.curv_q2    = curv.curv_q2;
-    cone.curv_dir   = curv.curv_dir;
-    cone.axis_b1    = aniso.axis_b1;
-    cone.axis_b2    = aniso.axis_b2;
-    cone.axis_b1_lo = aniso.axis_b1_lo;
-    cone.axis_b2_lo = aniso.axis_b2_lo;
-    return cone;
   endfunction
 
   function automatic krl_result_row_t result_row_pack(krl_cfg_t cfg, krl_result_t result);
