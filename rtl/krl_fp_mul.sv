@@ -1,9 +1,9 @@
 // FP32 product rounded once to nearest even
 //
 // It rounds, flushes to zero and saturates to infinity with the same pack step
-// as krl_fp_sop and has the same latency, so it replaces a sum of one product.
-// The product is formed exactly from two half-width partial products and rounded
-// in the third stage, and the result is then held to the operator latency.
+// as krl_fp_sop. The product is formed exactly from two half-width partial
+// products and rounded in the third stage, and the result is then held to the
+// latency that the instance asks for, from three to six cycles.
 module krl_fp_mul
   import krl_pkg::*;
 #(
@@ -16,8 +16,9 @@ module krl_fp_mul
     output fp32_t res_o
 );
 
-  localparam int unsigned Stages = 6;
-  localparam int unsigned HoldStages = Stages - 2;
+  localparam int unsigned MinLatency = 3;
+  localparam int unsigned MaxLatency = 6;
+  localparam int unsigned HoldStages = Latency - 2;
 
   localparam int unsigned ProdW = 2 * Fp32MantW;
   localparam int unsigned SplitW = Fp32MantW / 2;
@@ -25,8 +26,8 @@ module krl_fp_mul
   localparam int unsigned ExpSumW = Fp32ExpW + 1;
 
   // The instance states the latency that its schedule expects.
-  if (Latency != Stages) begin : g_bad_latency
-    $error("krl_fp_mul has a fixed latency of six cycles");
+  if (Latency < MinLatency || Latency > MaxLatency) begin : g_bad_latency
+    $error("krl_fp_mul has a latency of three to six cycles");
   end
 
   // Stage 1: partial products and exponent
@@ -87,7 +88,10 @@ module krl_fp_mul
   fp32_t [HoldStages-1:0] res_q;
 
   always_ff @(posedge clk_i) begin
-    res_q <= {res_q[HoldStages-2:0], result};
+    res_q[0] <= result;
+    for (int s = 1; s < HoldStages; s++) begin
+      res_q[s] <= res_q[s-1];
+    end
   end
 
   assign res_o = res_q[HoldStages-1];

@@ -1,19 +1,19 @@
 // Position phase of the triangle geometry
 //
-// We take the edges as exact high and low pairs, form each cross-product
-// component from the exact partial products with one rounding, then c.c, c.d,
-// d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
-// lanes. The direction is first scaled by a power of two, which no result
-// depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
-// third lane, and the anisotropic build adds the barycentric weights of the
-// projected direction. Hits arrive on even cycles, so every operator serves one
-// operation on each phase and the phase has a fixed latency with no stall.
+// We take the edges as exact high and low pairs, form each cross-product component with one
+// rounding, then c.c, c.d, d.d and w_hit = w + gamma * t, and send their logarithms through two
+// SFU lanes. The curvature build adds q1, q2 and 2 * w_hit / D, and the anisotropic build the
+// barycentric weights of the projected direction, both from the positions. Each group of results
+// is written to its own table at a fixed cycle, so the attribute phase can start before the last
+// one is ready. Hits arrive on even cycles, and every operator serves one operation on each phase.
 module krl_geom_pos
   import krl_pkg::*;
 #(
     parameter krl_cfg_t Cfg = KrlCfgDefault,
     parameter type in_t = krl_pos_in_t,
-    parameter type out_t = krl_cone_entry_t,
+    parameter type base_t = krl_cone_base_t,
+    parameter type qdir_t = krl_cone_qdir_t,
+    parameter type aniso_t = krl_cone_aniso_t,
     parameter type sfu_req_t = krl_sfu_req_t,
     parameter type sfu_rsp_t = krl_sfu_rsp_t,
     localparam int unsigned TagW = tag_w(Cfg),
@@ -33,16 +33,30 @@ module krl_geom_pos
     output sfu_req_t [Lanes-1:0] sfu_req_o,
     input  sfu_rsp_t [Lanes-1:0] sfu_rsp_i,
 
-    output logic            out_valid_o,
-    output logic [TagW-1:0] out_tag_o,
-    output out_t            out_o
+    output logic            pos_ok_valid_o,
+    output logic [TagW-1:0] pos_ok_tag_o,
+
+    output logic             base_wr_o,
+    output logic  [TagW-1:0] base_wr_tag_o,
+    output base_t            base_o,
+
+    output logic             qdir_wr_o,
+    output logic  [TagW-1:0] qdir_wr_tag_o,
+    output qdir_t            qdir_o,
+
+    output logic             f_wr_o,
+    output logic  [TagW-1:0] f_wr_tag_o,
+    output fp32_t            f_o,
+
+    output logic              aniso_wr_o,
+    output logic   [TagW-1:0] aniso_wr_tag_o,
+    output aniso_t            aniso_o
 );
 
   localparam int unsigned NumAxes = 3;
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned CrossWinW = 96;
   localparam int unsigned DotWinW = 64;
-  localparam int unsigned QTerms = 4;
   localparam int unsigned GramTerms = 3 * NumAxes;
   localparam int unsigned GramWinW = 48;
   localparam int unsigned LaneRcp = 2;
@@ -53,6 +67,7 @@ module krl_geom_pos
   // Schedule in cycles after the hit is presented
   localparam int unsigned DiffLat = 5;
   localparam int unsigned SopLat = 6;
+  localparam int unsigned MulLat = 3;
   localparam int unsigned EdgeCycle = 1;
   localparam int unsigned WhitCycle = 2;
   localparam int unsigned CrossCycle = EdgeCycle + DiffLat + 1;
@@ -62,46 +77,53 @@ module krl_geom_pos
   localparam int unsigned BaseCycle = RspCycle + 1;
   localparam int unsigned LineLoadCycle = EdgeCycle + 1;
 
-  // Curvature: q and D / 2 beside the cross product, then rcp, F = w_hit / (D / 2) and F * q
-  localparam int unsigned QCycle = CrossCycle;
-  localparam int unsigned QLineCycle = QCycle + SopLat + 1;
-  localparam int unsigned RcpCycle = QCycle + SopLat;
+  // Curvature: q from the positions, D / 2 beside the cross product, then rcp and F = 2 w_hit / D
+  localparam int unsigned QCycle = EdgeCycle;
+  localparam int unsigned QdirCycle = QCycle + SopLat + 1;
+  localparam int unsigned HalfDCycle = CrossCycle;
+  localparam int unsigned RcpCycle = HalfDCycle + SopLat;
   localparam int unsigned FCycle = RcpCycle + SfuLat;
-  localparam int unsigned FqCycle = FCycle + SopLat;
-  localparam int unsigned CurvLatency = FqCycle + SopLat + 2;
+  localparam int unsigned FWriteCycle = FCycle + MulLat;
 
-  // Anisotropy: u = d x e2 and v = e1 x d beside the cross product, then the low parts of
-  // u, v and c, then B1 = u.c, B2 = v.c and a scale
-  localparam int unsigned SideCycle = CrossCycle;
-  localparam int unsigned EdgeLineCycle = SideCycle + 1;
-  localparam int unsigned ResidueCycle = SideCycle + SopLat;
-  localparam int unsigned WeightCycle = ResidueCycle + SopLat + 1;
+  // Anisotropy: u = d x e2, v = e1 x d and c from the positions with their low parts, then
+  // B1 = u.c, B2 = v.c and a scale
+  localparam int unsigned SideCycle = 0;
+  localparam int unsigned WeightCycle = SideCycle + SopLat + 2;
   localparam int unsigned ScaleCycle = WeightCycle + SopLat + 1;
-  // The logarithm line needs two slots once a feature lengthens the phase, so the axis
-  // weights wait one hit longer than they must.
-  localparam int unsigned AxisLatency = ScaleCycle + 3;
+  localparam int unsigned AnisoCycle = ScaleCycle + 1;
 
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
     return a > b ? a : b;
   endfunction
 
-  localparam int unsigned Latency = max_of(
-      BaseCycle, max_of(Cfg.en_curvature ? CurvLatency : 0, Cfg.en_aniso ? AxisLatency : 0)
-  );
+  localparam int unsigned Latency = BaseCycle;
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
 
   localparam int unsigned DirSlot = slot_for(LineLoadCycle, DotCycle);
-  localparam int unsigned DirOutSlot = slot_for(LineLoadCycle, Latency);
-  localparam int unsigned DirSideSlot = slot_for(LineLoadCycle, SideCycle + 1);
-  localparam int unsigned DirLast = max_of(DirSlot, Cfg.en_curvature ? DirOutSlot : 0);
-  localparam int unsigned BaseSlot = slot_for(BaseCycle, Latency);
+  localparam int unsigned DirQdirSlot = slot_for(LineLoadCycle, QdirCycle);
+  localparam int unsigned DirLast = max_of(DirSlot, DirQdirSlot);
   localparam int unsigned CtxSlot = slot_for(LineLoadCycle, Latency);
   localparam int unsigned WhitLogSlot = slot_for(WhitCycle + SopLat, LogCycle + 1);
   localparam int unsigned WhitOutSlot = slot_for(WhitCycle + SopLat, Latency);
 
-  typedef struct packed {
-    logic [TagW-1:0] tag;
-    fp32_t           gamma;
-  } ctx_t;
+  // Every table write and the tag report happen where the shared schedule says.
+  if (Sched.base_wr != BaseCycle || Sched.pos_ok < LineLoadCycle + 1 || Sched.pos_ok > Latency
+      || Sched.pos_ok % 2 != 0) begin : g_bad_sched
+    $error("krl_geom_pos: base write or tag report off the schedule");
+  end
+
+  if (Cfg.en_curvature && (Sched.qdir_wr != QdirCycle || Sched.f_wr != FWriteCycle))
+  begin : g_bad_curv_sched
+    $error("krl_geom_pos: curvature writes off the schedule");
+  end
+
+  if (Cfg.en_aniso && Sched.aniso_wr != AnisoCycle) begin : g_bad_aniso_sched
+    $error("krl_geom_pos: axis weight write off the schedule");
+  end
+
+  if (!sched_write_first(Cfg)) begin : g_bad_read
+    $error("krl_geom_pos: a cone group is read before it is written");
+  end
 
   // Valid and input capture
   logic [Latency:1] valid_q;
@@ -123,14 +145,14 @@ module krl_geom_pos
     end
   end
 
-  // Context and direction lines
-  ctx_t [CtxSlot:0] ctx_q;
+  // Tag and direction lines
+  logic [CtxSlot:0][TagW-1:0] tag_line_q;
   fp32_t [DirLast:0][NumAxes-1:0] dir_q;
 
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
-      ctx_q <= {ctx_q[CtxSlot-1:0], ctx_t'{tag: tag_q, gamma: in_q.gamma}};
-      dir_q <= {dir_q[DirLast-1:0], fp32_dir_scale(in_q.dir)};
+      tag_line_q <= {tag_line_q[CtxSlot-1:0], tag_q};
+      dir_q <= {dir_q[DirLast-1:0], in_q.dir};
     end
   end
 
@@ -284,67 +306,68 @@ module krl_geom_pos
     end
   end
 
-  // Logarithm fields of the row, delayed when a feature lengthens the phase
-  out_t base_row, base_out;
-
+  // Base group
   always_comb begin
-    base_row         = '0;
-    base_row.log_w   = sfu_rsp_i[0].log2;
-    base_row.log_cd  = log_cd_q;
-    base_row.log_cc  = sfu_rsp_i[1].log2;
-    base_row.log_dd  = log_dd_q;
-    base_row.w_zero  = sfu_rsp_i[0].is_zero;
-    base_row.cd_zero = cd_zero_q;
-    base_row.cc_zero = sfu_rsp_i[1].is_zero;
+    base_o         = '0;
+    base_o.w_hit   = whit_q[WhitOutSlot];
+    base_o.log_w   = sfu_rsp_i[0].log2;
+    base_o.log_cd  = log_cd_q;
+    base_o.log_cc  = sfu_rsp_i[1].log2;
+    base_o.log_dd  = log_dd_q;
+    base_o.w_zero  = sfu_rsp_i[0].is_zero;
+    base_o.cd_zero = cd_zero_q;
+    base_o.cc_zero = sfu_rsp_i[1].is_zero;
   end
 
-  if (Latency == BaseCycle) begin : g_base_direct
-    assign base_out = base_row;
-  end else begin : g_base_line
-    out_t [BaseSlot:0] base_q;
+  assign base_wr_o      = valid_q[BaseCycle];
+  assign base_wr_tag_o  = tag_line_q[slot_for(LineLoadCycle, BaseCycle)];
 
-    always_ff @(posedge clk_i) begin
-      if (!phase_i) begin
-        base_q <= {base_q[BaseSlot-1:0], base_row};
-      end
-    end
-
-    assign base_out = base_q[BaseSlot];
-  end
+  assign pos_ok_valid_o = valid_q[Sched.pos_ok];
+  assign pos_ok_tag_o   = tag_line_q[slot_for(LineLoadCycle, Sched.pos_ok)];
 
   // Curvature terms
-  fp32_t [NumAxes-1:0] curv_q1, curv_q2, curv_dir;
-
   if (Cfg.en_curvature) begin : g_curv
-    localparam int unsigned Q1Slot = slot_for(QLineCycle, FqCycle);
-    localparam int unsigned Q2Slot = slot_for(QLineCycle, FqCycle + 1);
     localparam int unsigned WhitFSlot = slot_for(WhitCycle + SopLat, FCycle);
 
-    // q1 = 2 e1 - e2 on odd cycles and q2 = 2 e2 - e1 on even cycles, one rounding each
+    // q1 = 2 p1 - p0 - p2 on odd cycles and q2 = 2 p2 - p0 - p1 on even cycles, one rounding each
     fp32_t [NumAxes-1:0] q_res, q1_hold;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_q
-      krl_fp_pair_t first, second;
-      fp32_t [QTerms-1:0] q_a;
+      fp32_t [2:0] q_a;
 
-      assign first  = phase_i ? edge1_q[k] : edge2[k];
-      assign second = phase_i ? edge2[k] : edge1_q[k];
-      assign q_a    = {first.hi, first.lo, second.hi, second.lo};
+      assign q_a = phase_i ? {in_q.pos[1][k], in_q.pos[0][k], in_q.pos[2][k]} :
+          {in_q.pos[2][k], in_q.pos[0][k], in_q.pos[1][k]};
 
       krl_fp_sop #(
-          .NumTerms   (QTerms),
+          .NumTerms   (3),
           .WinW       (CrossWinW),
           .Latency    (SopLat),
           .PowerOfTwoB(1'b1)
       ) u_q (
           .clk_i   (clk_i),
           .a_i     (q_a),
-          .b_i     ({Fp32Two, Fp32Two, Fp32One, Fp32One}),
-          .neg_i   (4'b0011),
+          .b_i     ({Fp32Two, Fp32One, Fp32One}),
+          .neg_i   (3'b011),
           .res_o   (q_res[k]),
           .res_lo_o()
       );
     end
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        q1_hold <= q_res;
+      end
+    end
+
+    always_comb begin
+      qdir_o     = '0;
+      qdir_o.q1  = q1_hold;
+      qdir_o.q2  = q_res;
+      qdir_o.dir = dir_q[DirQdirSlot];
+    end
+
+    assign qdir_wr_o     = valid_q[QdirCycle];
+    assign qdir_wr_tag_o = tag_line_q[slot_for(LineLoadCycle, QdirCycle)];
 
     // D / 2 = e1.e1 + e2.e2 - e1.e2 from the high parts, which is ample for a divisor.
     // Because |e1k e2k| <= (e1k^2 + e2k^2) / 2, the sum is at least half its largest product, so
@@ -399,48 +422,18 @@ module krl_geom_pos
     end
 
     // F = w_hit / (D / 2) = 2 w_hit / D
-    fp32_t f_res, f_hold;
-
     krl_fp_mul #(
-        .Latency(SopLat)
+        .Latency(MulLat)
     ) u_f (
         .clk_i(clk_i),
         .a_i  (whit_q[WhitFSlot]),
         .b_i  (rcp_fp),
         .neg_i(1'b0),
-        .res_o(f_res)
+        .res_o(f_o)
     );
 
-    // q line, then F * q1 on even cycles and F * q2 on odd cycles
-    fp32_t [Q2Slot:0][1:0][NumAxes-1:0] q_line_q;
-    fp32_t [NumAxes-1:0] fq_res, fq1_hold, fq2_hold;
-
-    always_ff @(posedge clk_i) begin
-      if (phase_i) begin
-        q1_hold  <= q_res;
-        fq2_hold <= fq_res;
-      end else begin
-        q_line_q <= {q_line_q[Q2Slot-1:0], {q1_hold, q_res}};
-        f_hold   <= f_res;
-        fq1_hold <= fq_res;
-      end
-    end
-
-    for (genvar k = 0; k < NumAxes; k++) begin : g_fq
-      krl_fp_mul #(
-          .Latency(SopLat)
-      ) u_fq (
-          .clk_i(clk_i),
-          .a_i  (phase_i ? f_hold : f_res),
-          .b_i  (phase_i ? q_line_q[Q2Slot][0][k] : q_line_q[Q1Slot][1][k]),
-          .neg_i(1'b0),
-          .res_o(fq_res[k])
-      );
-    end
-
-    assign curv_q1  = fq1_hold;
-    assign curv_q2  = fq2_hold;
-    assign curv_dir = dir_q[DirOutSlot];
+    assign f_wr_o     = valid_q[FWriteCycle];
+    assign f_wr_tag_o = tag_line_q[slot_for(LineLoadCycle, FWriteCycle)];
 
     always_comb begin
       sfu_req_o[LaneRcp] = '0;
@@ -449,169 +442,147 @@ module krl_geom_pos
       sfu_req_o[LaneRcp].operand = half_d;
     end
   end else begin : g_no_curv
-    assign curv_q1  = '0;
-    assign curv_q2  = '0;
-    assign curv_dir = '0;
+    assign qdir_o        = '0;
+    assign qdir_wr_o     = 1'b0;
+    assign qdir_wr_tag_o = '0;
+    assign f_o           = '0;
+    assign f_wr_o        = 1'b0;
+    assign f_wr_tag_o    = '0;
   end
 
   // Major-axis weights
-  krl_cone_aniso_t axis_b;
-
   if (Cfg.en_aniso) begin : g_aniso
     localparam int unsigned SideTerms = 4;
-    localparam int unsigned LowTerms = SideTerms + 1;
-    localparam int unsigned CrossLowTerms = CrossTerms + 1;
+    localparam int unsigned CrossPosTerms = 6;
     localparam int unsigned WeightTerms = 3 * NumAxes;
-    localparam int unsigned EdgeSlot = slot_for(EdgeLineCycle, ResidueCycle);
-    localparam int unsigned B1Slot = slot_for(ResidueCycle + 1, WeightCycle);
-    localparam int unsigned B2Slot = slot_for(ResidueCycle + 1, WeightCycle + 1);
-    localparam int unsigned BLineSlot = slot_for(ScaleCycle + 2, Latency);
 
     // We use B1 = (d x e2).c and B2 = (e1 x d).c, which equal the Gram forms. The Gram
     // forms cancel on thin triangles, and any FP32 rounding of c or of d x e lets the
     // normal part of d leak into the weights, which the UV map of a sliver then magnifies.
-    // So u = d x e2, v = e1 x d and c are each carried as an exact high and low pair, and
-    // the dot products are rounded once.
+    // So u = d x e2, v = e1 x d and c are each carried as a high and low pair, and the dot
+    // products are rounded once. All three are sums of products of the positions, so they
+    // start as soon as the hit arrives: u from the input port, v from its register.
+    fp32_t [2:0][NumAxes-1:0] side_pos;
+    fp32_t [NumAxes-1:0] side_dir;
 
-    // Edges for the low parts
-    krl_fp_pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
+    assign side_pos = phase_i ? in_q.pos : in_i.pos;
+    assign side_dir = phase_i ? in_q.dir : in_i.dir;
 
-    always_ff @(posedge clk_i) begin
-      if (!phase_i) begin
-        edge_line_q <= {edge_line_q[EdgeSlot-1:0], {edge2_q, edge1_q}};
-      end
-    end
-
-    // d x e as an exact product list: d[p] e[r] - d[q] e[s]
-    function automatic void side_terms(
-        input fp32_t [NumAxes-1:0] dir, input krl_fp_pair_t [NumAxes-1:0] e, input logic swap,
-        input int unsigned k, output fp32_t [SideTerms-1:0] a, output fp32_t [SideTerms-1:0] b);
-      int unsigned first, second;
-      first = swap ? (k + 2) % NumAxes : (k + 1) % NumAxes;
-      second = swap ? (k + 1) % NumAxes : (k + 2) % NumAxes;
-      a = {dir[first], dir[first], dir[second], dir[second]};
-      b = {e[second].hi, e[second].lo, e[first].hi, e[first].lo};
-    endfunction
-
-    // High parts: u on odd cycles, v on even cycles
-    fp32_t [NumAxes-1:0] side_hi, side_lo, side_hi_q;
+    // u[k] = d[k+1] (p2 - p0)[k+2] - d[k+2] (p2 - p0)[k+1] on even cycles and
+    // v[k] = (p1 - p0)[k+1] d[k+2] - (p1 - p0)[k+2] d[k+1] on odd cycles
+    fp32_t [NumAxes-1:0] side_hi, side_lo;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
-      fp32_t [SideTerms-1:0] hi_a, hi_b, lo_a, lo_b;
+      localparam int unsigned Next = (k + 1) % NumAxes;
+      localparam int unsigned Last = (k + 2) % NumAxes;
+      fp32_t [SideTerms-1:0] side_a, side_b;
+      logic [SideTerms-1:0] side_neg;
 
       always_comb begin
-        side_terms(dir_q[DirSideSlot], phase_i ? edge2 : edge1_q, !phase_i, k, hi_a, hi_b);
-        side_terms(dir_q[DirSlot], edge_line_q[EdgeSlot][phase_i], !phase_i, k, lo_a, lo_b);
+        if (phase_i) begin
+          side_a = {side_pos[1][Next], side_pos[0][Next], side_pos[1][Last], side_pos[0][Last]};
+          side_b = {side_dir[Last], side_dir[Last], side_dir[Next], side_dir[Next]};
+        end else begin
+          side_a = {side_pos[2][Last], side_pos[0][Last], side_pos[2][Next], side_pos[0][Next]};
+          side_b = {side_dir[Next], side_dir[Next], side_dir[Last], side_dir[Last]};
+        end
+        side_neg = 4'b0110;
       end
 
       krl_fp_sop #(
           .NumTerms(SideTerms),
           .WinW    (CrossWinW),
-          .Latency (SopLat)
-      ) u_side_hi (
+          .Latency (SopLat),
+          .HasLow  (1'b1)
+      ) u_side (
           .clk_i   (clk_i),
-          .a_i     (hi_a),
-          .b_i     (hi_b),
-          .neg_i   (4'b0011),
+          .a_i     (side_a),
+          .b_i     (side_b),
+          .neg_i   (side_neg),
           .res_o   (side_hi[k]),
-          .res_lo_o()
-      );
-
-      // Low part: what the rounded high part missed
-      krl_fp_sop #(
-          .NumTerms(LowTerms),
-          .WinW    (CrossWinW),
-          .Latency (SopLat)
-      ) u_side_lo (
-          .clk_i   (clk_i),
-          .a_i     ({lo_a, side_hi[k]}),
-          .b_i     ({lo_b, Fp32One}),
-          .neg_i   (5'b0011_1),
-          .res_o   (side_lo[k]),
-          .res_lo_o()
+          .res_lo_o(side_lo[k])
       );
     end
 
-    // Low parts of c: cx then cy on one operator, cz on the other
-    krl_fp_pair_t [NumAxes-1:0] low_e1, low_e2;
-    krl_cross_terms_t cross_low_xy, cross_low_z;
-    fp32_t cross_low_xy_res, cross_low_z_res;
+    // c = p0 x p1 + p1 x p2 + p2 x p0: cx then cy on one operator, cz on the other
+    function automatic void cross_pos_terms(
+        input fp32_t [2:0][NumAxes-1:0] pos, input int unsigned k,
+        output fp32_t [CrossPosTerms-1:0] a, output fp32_t [CrossPosTerms-1:0] b);
+      int unsigned next, last;
+      next = (k + 1) % NumAxes;
+      last = (k + 2) % NumAxes;
+      a = {pos[0][next], pos[1][next], pos[2][next], pos[0][last], pos[1][last], pos[2][last]};
+      b = {pos[1][last], pos[2][last], pos[0][last], pos[1][next], pos[2][next], pos[0][next]};
+    endfunction
+
+    fp32_t [CrossPosTerms-1:0] cross_xy_a, cross_xy_b, cross_z_a, cross_z_b;
+    fp32_t c_xy_hi, c_xy_lo, c_z_hi, c_z_lo;
 
     always_comb begin
-      low_e1 = edge_line_q[EdgeSlot][0];
-      low_e2 = edge_line_q[EdgeSlot][1];
+      cross_pos_terms(side_pos, phase_i ? AxisY : AxisX, cross_xy_a, cross_xy_b);
+      cross_pos_terms(side_pos, AxisZ, cross_z_a, cross_z_b);
       if (phase_i) begin
-        cross_low_xy = cross_terms(low_e1[AxisY], low_e2[AxisZ], low_e1[AxisZ], low_e2[AxisY]);
-        cross_low_z  = cross_terms(low_e1[AxisX], low_e2[AxisY], low_e1[AxisY], low_e2[AxisX]);
-      end else begin
-        cross_low_xy = cross_terms(low_e1[AxisZ], low_e2[AxisX], low_e1[AxisX], low_e2[AxisZ]);
-        cross_low_z  = '0;
+        cross_z_a = '0;
       end
     end
 
     krl_fp_sop #(
-        .NumTerms(CrossLowTerms),
+        .NumTerms(CrossPosTerms),
         .WinW    (CrossWinW),
-        .Latency (SopLat)
-    ) u_cross_low_xy (
+        .Latency (SopLat),
+        .HasLow  (1'b1)
+    ) u_c_xy (
         .clk_i   (clk_i),
-        .a_i     ({cross_low_xy.a, cross_xy_res}),
-        .b_i     ({cross_low_xy.b, Fp32One}),
-        .neg_i   ({cross_low_xy.neg, 1'b1}),
-        .res_o   (cross_low_xy_res),
-        .res_lo_o()
+        .a_i     (cross_xy_a),
+        .b_i     (cross_xy_b),
+        .neg_i   (6'b000_111),
+        .res_o   (c_xy_hi),
+        .res_lo_o(c_xy_lo)
     );
 
     krl_fp_sop #(
-        .NumTerms(CrossLowTerms),
+        .NumTerms(CrossPosTerms),
         .WinW    (CrossWinW),
-        .Latency (SopLat)
-    ) u_cross_low_z (
+        .Latency (SopLat),
+        .HasLow  (1'b1)
+    ) u_c_z (
         .clk_i   (clk_i),
-        .a_i     ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
-        .b_i     ({cross_low_z.b, Fp32One}),
-        .neg_i   ({cross_low_z.neg, 1'b1}),
-        .res_o   (cross_low_z_res),
-        .res_lo_o()
+        .a_i     (cross_z_a),
+        .b_i     (cross_z_b),
+        .neg_i   (6'b000_111),
+        .res_o   (c_z_hi),
+        .res_lo_o(c_z_lo)
     );
 
-    // High parts of u, v and c wait for the low parts
-    typedef struct packed {
-      fp32_t [NumAxes-1:0] u;
-      fp32_t [NumAxes-1:0] v;
-      fp32_t [NumAxes-1:0] c;
-    } high_t;
-
-    high_t [B2Slot:0] high_q;
-    fp32_t [NumAxes-1:0] u_lo_q, v_lo_q, c_lo, c_lo_q;
+    // High parts of u, cx and cz come on even cycles, the rest a cycle or two later.
+    fp32_t [NumAxes-1:0] u_hi_q, u_lo_q, v_hi_q, v_lo_q, c_hi_q, c_lo_q, c_lo;
+    fp32_t c_x_q, c_z_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        side_hi_q     <= side_hi;
+        v_hi_q        <= side_hi;
         u_lo_q        <= side_lo;
-        c_lo_q[AxisX] <= cross_low_xy_res;
-        c_lo_q[AxisZ] <= cross_low_z_res;
+        c_hi_q        <= {c_z_q, c_xy_hi, c_x_q};
+        c_lo_q[AxisX] <= c_xy_lo;
+        c_lo_q[AxisZ] <= c_z_lo;
       end else begin
-        high_q <= {
-          high_q[B2Slot-1:0],
-          high_t'{u: side_hi_q, v: side_hi, c: {cross_q[AxisZ], cross_xy_res, cross_q[AxisX]}}
-        };
-        v_lo_q <= side_lo;
-        c_lo_q[AxisY] <= cross_low_xy_res;
+        u_hi_q        <= side_hi;
+        v_lo_q        <= side_lo;
+        c_x_q         <= c_xy_hi;
+        c_z_q         <= c_z_hi;
+        c_lo_q[AxisY] <= c_xy_lo;
       end
     end
 
-    assign c_lo = {c_lo_q[AxisZ], phase_i ? c_lo_q[AxisY] : cross_low_xy_res, c_lo_q[AxisX]};
+    assign c_lo = {c_lo_q[AxisZ], phase_i ? c_lo_q[AxisY] : c_xy_lo, c_lo_q[AxisX]};
 
     // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
-    high_t weight_high;
     fp32_t [NumAxes-1:0] side_high, side_low;
     fp32_t b_res, b_lo, b1_hold;
 
     always_comb begin
-      weight_high = phase_i ? high_q[B2Slot] : high_q[B1Slot];
-      side_high   = phase_i ? weight_high.v : weight_high.u;
-      side_low    = phase_i ? v_lo_q : u_lo_q;
+      side_high = phase_i ? v_hi_q : u_hi_q;
+      side_low  = phase_i ? v_lo_q : u_lo_q;
     end
 
     krl_fp_sop #(
@@ -622,7 +593,7 @@ module krl_geom_pos
     ) u_b (
         .clk_i   (clk_i),
         .a_i     ({side_high, side_high, side_low}),
-        .b_i     ({weight_high.c, c_lo, weight_high.c}),
+        .b_i     ({c_hi_q, c_lo, c_hi_q}),
         .neg_i   ('0),
         .res_o   (b_res),
         .res_lo_o(b_lo)
@@ -656,52 +627,33 @@ module krl_geom_pos
       b2_scaled = rescale(b_res, b_exp_max);
     end
 
-    // The low part of B2 comes a cycle after the others, so the four parts meet in a hold.
-    krl_cone_aniso_t b_hold_q;
+    // The low part of B2 comes a cycle after the others and joins the group at its write.
+    fp32_t b1_q, b2_q, b1_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        b_exp_max_q         <= b_exp_max;
-        b_hold_q.axis_b1    <= b1_scaled;
-        b_hold_q.axis_b2    <= b2_scaled;
-        b_hold_q.axis_b1_lo <= rescale(b_lo, b_exp_max);
-      end else begin
-        b_hold_q.axis_b2_lo <= rescale(b_lo, b_exp_max_q);
+        b_exp_max_q <= b_exp_max;
+        b1_q        <= b1_scaled;
+        b2_q        <= b2_scaled;
+        b1_lo_q     <= rescale(b_lo, b_exp_max);
       end
     end
 
-    krl_cone_aniso_t [BLineSlot:0] b_line_q;
-
-    always_ff @(posedge clk_i) begin
-      if (phase_i) begin
-        for (int m = BLineSlot; m > 0; m--) begin
-          b_line_q[m] <= b_line_q[m-1];
-        end
-        b_line_q[0] <= b_hold_q;
-      end
+    always_comb begin
+      aniso_o            = '0;
+      aniso_o.axis_b1    = b1_q;
+      aniso_o.axis_b2    = b2_q;
+      aniso_o.axis_b1_lo = b1_lo_q;
+      aniso_o.axis_b2_lo = rescale(b_lo, b_exp_max_q);
     end
 
-    assign axis_b = b_line_q[BLineSlot];
+    assign aniso_wr_o     = valid_q[AnisoCycle];
+    assign aniso_wr_tag_o = tag_line_q[slot_for(LineLoadCycle, AnisoCycle)];
   end else begin : g_no_aniso
-    assign axis_b = '0;
+    assign aniso_o        = '0;
+    assign aniso_wr_o     = 1'b0;
+    assign aniso_wr_tag_o = '0;
   end
-
-  // Cone table row
-  always_comb begin
-    out_o            = base_out;
-    out_o.w_hit      = whit_q[WhitOutSlot];
-    out_o.gamma      = ctx_q[CtxSlot].gamma;
-    out_o.curv_q1    = curv_q1;
-    out_o.curv_q2    = curv_q2;
-    out_o.curv_dir   = curv_dir;
-    out_o.axis_b1    = axis_b.axis_b1;
-    out_o.axis_b2    = axis_b.axis_b2;
-    out_o.axis_b1_lo = axis_b.axis_b1_lo;
-    out_o.axis_b2_lo = axis_b.axis_b2_lo;
-  end
-
-  assign out_valid_o = valid_q[Latency];
-  assign out_tag_o   = ctx_q[CtxSlot].tag;
 
   // Response fields that the position phase does not read
   logic unused_rsp;
@@ -718,11 +670,18 @@ module krl_geom_pos
 `ifndef SYNTHESIS
   in_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !phase_i);
+  // The intake scales the direction before the hit arrives.
+  logic dir_scaled;
+  assign dir_scaled = in_i.dir == fp32_dir_scale(in_i.dir);
+  dir_scaled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> dir_scaled);
   rsp_due_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[RspCycle] || valid_q[RspCycle+1] |-> sfu_rsp_i[0].valid && sfu_rsp_i[1].valid);
-  out_even_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !phase_i);
+  base_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) base_wr_o |-> !phase_i);
+  pos_ok_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_ok_valid_o |-> !phase_i);
 
   if (Cfg.en_curvature) begin : g_curv_asserts
     rcp_due_a :
@@ -730,6 +689,10 @@ module krl_geom_pos
       valid_q[FCycle] |-> sfu_rsp_i[LaneRcp].valid);
     rcp_odd_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[RcpCycle] |-> phase_i);
+    qdir_even_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) qdir_wr_o |-> !phase_i);
+    f_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) f_wr_o |-> phase_i);
   end
 
   if (Cfg.en_aniso) begin : g_aniso_asserts

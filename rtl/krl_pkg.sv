@@ -351,13 +351,14 @@ package krl_pkg;
     return sched;
   endfunction
 
-  // Every read of a group comes at least one cycle after its write
+  // Every read of a group comes at least one cycle after its write, and the base group reaches
+  // the cone update no later than the late fields
   function automatic bit sched_write_first(krl_cfg_t cfg);
     krl_sched_t  sched;
     int unsigned first_read;
     sched = krl_schedule(cfg);
     first_read = sched.pos_ok + SchedDispatchGap;
-    if (first_read + sched.base_rd <= sched.base_wr) begin
+    if (first_read + sched.base_rd <= sched.base_wr || sched.base_rd + 3 > sched.attr_end) begin
       return 1'b0;
     end
     if (cfg.en_curvature && (first_read + sched.qdir_rd <= sched.qdir_wr
