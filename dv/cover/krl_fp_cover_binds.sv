@@ -11,21 +11,20 @@
 
 // Position phase
 bind krl_geom_pos krl_geom_pos_fp_cover #(
-    .Cfg         (Cfg),
-    .Latency     (Latency),
-    .CrossCycle  (CrossCycle),
-    .WhitCycle   (WhitCycle),
-    .DotCycle    (DotCycle),
-    .QCycle      (QCycle),
-    .FCycle      (FCycle),
-    .FqCycle     (FqCycle),
-    .SideCycle   (SideCycle),
-    .ResidueCycle(ResidueCycle),
-    .WeightCycle (WeightCycle)
+    .Cfg        (Cfg),
+    .Latency    (Latency),
+    .CrossCycle (CrossCycle),
+    .WhitCycle  (WhitCycle),
+    .DotCycle   (DotCycle),
+    .QCycle     (QCycle),
+    .HalfDCycle (HalfDCycle),
+    .FCycle     (FCycle),
+    .WeightCycle(WeightCycle)
 ) u_fp_cover (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_q(valid_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_valid_i(in_valid_i),
+    .valid_q   (valid_q)
 );
 
 // Attribute phase: A_uv on odd cycles only

@@ -12,15 +12,14 @@ module krl_geom_pos_fp_cover
     parameter int unsigned CrossCycle = 7,
     parameter int unsigned WhitCycle = 2,
     parameter int unsigned DotCycle = 14,
-    parameter int unsigned QCycle = 7,
+    parameter int unsigned QCycle = 1,
+    parameter int unsigned HalfDCycle = 7,
     parameter int unsigned FCycle = 18,
-    parameter int unsigned FqCycle = 24,
-    parameter int unsigned SideCycle = 7,
-    parameter int unsigned ResidueCycle = 13,
-    parameter int unsigned WeightCycle = 20
+    parameter int unsigned WeightCycle = 8
 ) (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             in_valid_i,
     input logic [Latency:1] valid_q
 );
 
@@ -109,7 +108,7 @@ module krl_geom_pos_fp_cover
     krl_fp_sop_cover u_half_d_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .operand_valid(valid_q[QCycle]),
+        .operand_valid(valid_q[HalfDCycle]),
         .sign         (krl_geom_pos.g_curv.u_half_d.u_sum.s5_sign_q),
         .exponent     (krl_geom_pos.g_curv.u_half_d.u_sum.s5_exp_q),
         .mant         (krl_geom_pos.g_curv.u_half_d.u_sum.mant),
@@ -132,85 +131,55 @@ module krl_geom_pos_fp_cover
         .sticky       (krl_geom_pos.g_curv.u_f.sticky),
         .result       (krl_geom_pos.g_curv.u_f.result)
     );
-
-    // F * q1 on even cycles and F * q2 on odd cycles
-    for (genvar k = 0; k < NumAxes; k++) begin : g_fq
-      krl_fp_mul_cover u_fq_cover (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .operand_valid(valid_q[FqCycle] || valid_q[FqCycle+1]),
-          .sign         (krl_geom_pos.g_curv.g_fq[k].u_fq.s2_sign_q),
-          .zero_operand (krl_geom_pos.g_curv.g_fq[k].u_fq.s2_exp_sum_q == '0),
-          .exponent     (krl_geom_pos.g_curv.g_fq[k].u_fq.exponent),
-          .mant         (krl_geom_pos.g_curv.g_fq[k].u_fq.mant),
-          .guard        (krl_geom_pos.g_curv.g_fq[k].u_fq.guard),
-          .sticky       (krl_geom_pos.g_curv.g_fq[k].u_fq.sticky),
-          .result       (krl_geom_pos.g_curv.g_fq[k].u_fq.result)
-      );
-    end
   end
 
   // Major-axis weights
   if (Cfg.en_aniso) begin : g_aniso
-    // High parts of u on odd cycles and v on even cycles, then their low parts
+    // u on even cycles and v on odd cycles, from the hit's arrival
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
-      krl_fp_sop_cover u_side_hi_cover (
+      krl_fp_sop_cover u_side_cover (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
-          .operand_valid(valid_q[SideCycle] || valid_q[SideCycle+1]),
-          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_sign_q),
-          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_exp_q),
-          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.mant),
-          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.guard),
-          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.sticky),
-          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s5_zero_q),
-          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.s2_nonzero_q),
-          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_hi.u_sum.result)
-      );
-
-      krl_fp_sop_cover u_side_lo_cover (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
-          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_sign_q),
-          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_exp_q),
-          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.mant),
-          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.guard),
-          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.sticky),
-          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s5_zero_q),
-          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.s2_nonzero_q),
-          .result       (krl_geom_pos.g_aniso.g_side[k].u_side_lo.u_sum.result)
+          .operand_valid(in_valid_i || valid_q[1]),
+          .sign         (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s5_sign_q),
+          .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s5_exp_q),
+          .mant         (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.mant),
+          .guard        (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.guard),
+          .sticky       (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.sticky),
+          .zero         (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s5_zero_q),
+          .any_product  (|krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s2_nonzero_q),
+          .result       (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.result)
       );
     end
 
-    // Low parts of cx on odd cycles and cy on even cycles
-    krl_fp_sop_cover u_cross_low_xy_cover (
+    // cx on even cycles and cy on odd cycles
+    krl_fp_sop_cover u_c_xy_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .operand_valid(valid_q[ResidueCycle] || valid_q[ResidueCycle+1]),
-        .sign         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_sign_q),
-        .exponent     (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_exp_q),
-        .mant         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.mant),
-        .guard        (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.guard),
-        .sticky       (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.sticky),
-        .zero         (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.s2_nonzero_q),
-        .result       (krl_geom_pos.g_aniso.u_cross_low_xy.u_sum.result)
+        .operand_valid(in_valid_i || valid_q[1]),
+        .sign         (krl_geom_pos.g_aniso.u_c_xy.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_c_xy.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_c_xy.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_c_xy.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_c_xy.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_c_xy.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_c_xy.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_c_xy.u_sum.result)
     );
 
-    // Low part of cz on odd cycles only, because the even cycle sums zeros
-    krl_fp_sop_cover u_cross_low_z_cover (
+    // cz on even cycles only, because the odd cycle sums zeros
+    krl_fp_sop_cover u_c_z_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .operand_valid(valid_q[ResidueCycle]),
-        .sign         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_sign_q),
-        .exponent     (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_exp_q),
-        .mant         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.mant),
-        .guard        (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.guard),
-        .sticky       (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.sticky),
-        .zero         (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s5_zero_q),
-        .any_product  (|krl_geom_pos.g_aniso.u_cross_low_z.u_sum.s2_nonzero_q),
-        .result       (krl_geom_pos.g_aniso.u_cross_low_z.u_sum.result)
+        .operand_valid(in_valid_i),
+        .sign         (krl_geom_pos.g_aniso.u_c_z.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_c_z.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_c_z.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_c_z.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_c_z.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_c_z.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_c_z.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_c_z.u_sum.result)
     );
 
     // B1 on even cycles and B2 on odd cycles
