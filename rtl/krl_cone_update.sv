@@ -5,6 +5,8 @@
 // by forming both differences and keeping the smaller one. The registers are
 // sampled once, when the hit enters, so every hit sees one consistent set. The
 // minor-axis level of the anisotropic build follows the same steps beside λ.
+// gamma_out and the axis of in_i come two cycles after the other fields and go
+// straight into the last stage.
 module krl_cone_update
   import krl_pkg::*;
 #(
@@ -111,16 +113,6 @@ module krl_cone_update
   assign force_low = status == KrlStUvDegen || (status == KrlStOk && in_i.cone.w_zero);
   assign pass_cone = !status_is_error(status) && in_i.info.secondary;
 
-  fp32_t gamma_out;
-
-  if (Cfg.en_curvature) begin : g_curv
-    assign gamma_out = in_i.gamma_out;
-  end else begin : g_no_curv
-    logic unused_gamma;
-    assign gamma_out = in_i.cone.gamma;
-    assign unused_gamma = ^in_i.gamma_out;
-  end
-
   logic                   s1_valid_q;
   logic        [TagW-1:0] s1_tag_q;
   krl_status_e            s1_status_q;
@@ -132,8 +124,8 @@ module krl_cone_update
   krl_lod_t               s1_nd_clamp_q;
   krl_lod_t               s1_lod_min_q;
   krl_lod_t               s1_lod_max_q;
+  logic                   s1_pass_cone_q;
   fp32_t                  s1_w_out_q;
-  fp32_t                  s1_gamma_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,8 +147,8 @@ module krl_cone_update
       s1_nd_clamp_q   <= regs_i.nd_clamp;
       s1_lod_min_q    <= regs_i.lod_min;
       s1_lod_max_q    <= regs_i.lod_max;
+      s1_pass_cone_q  <= pass_cone;
       s1_w_out_q      <= pass_cone ? in_i.cone.w_hit : '0;
-      s1_gamma_out_q  <= pass_cone ? gamma_out : '0;
     end
   end
 
@@ -180,8 +172,8 @@ module krl_cone_update
   sum_t                   s2_x_q;
   krl_lod_t               s2_lod_min_q;
   krl_lod_t               s2_lod_max_q;
+  logic                   s2_pass_cone_q;
   fp32_t                  s2_w_out_q;
-  fp32_t                  s2_gamma_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +192,8 @@ module krl_cone_update
       s2_x_q          <= use_clamp ? x_clamped : x_raw;
       s2_lod_min_q    <= s1_lod_min_q;
       s2_lod_max_q    <= s1_lod_max_q;
+      s2_pass_cone_q  <= s1_pass_cone_q;
       s2_w_out_q      <= s1_w_out_q;
-      s2_gamma_out_q  <= s1_gamma_out_q;
     end
   end
 
@@ -252,24 +244,14 @@ module krl_cone_update
   logic [AxisW-1:0] axis_u, axis_v;
 
   if (Cfg.en_aniso) begin : g_aniso
-    logic [AxisW-1:0] s1_axis_u_q, s1_axis_v_q, s2_axis_u_q, s2_axis_v_q;
     sum_t minor_raw, minor_clamped, s2_minor_q;
-
-    always_ff @(posedge clk_i) begin
-      if (in_valid_i) begin
-        s1_axis_u_q <= in_i.axis_u;
-        s1_axis_v_q <= in_i.axis_v;
-      end
-    end
 
     assign minor_raw = (s1_nd_raw_q < -MinorLimit) ? x_raw - MinorLimit : s1_rest_q;
     assign minor_clamped = (nd_clamp_wide < -MinorLimit) ? x_clamped - MinorLimit : s1_rest_q;
 
     always_ff @(posedge clk_i) begin
       if (s1_valid_q) begin
-        s2_minor_q  <= use_clamp ? minor_clamped : minor_raw;
-        s2_axis_u_q <= s1_axis_u_q;
-        s2_axis_v_q <= s1_axis_v_q;
+        s2_minor_q <= use_clamp ? minor_clamped : minor_raw;
       end
     end
 
@@ -312,8 +294,8 @@ module krl_cone_update
         axis_u = AxisOne;
         axis_v = '0;
       end else begin
-        axis_u = s2_axis_u_q;
-        axis_v = s2_axis_v_q;
+        axis_u = in_i.axis_u;
+        axis_v = in_i.axis_v;
       end
     end
   end else begin : g_no_aniso
@@ -324,6 +306,30 @@ module krl_cone_update
     assign unused_axis = ^{in_i.axis_u, in_i.axis_v};
   end
 
+  // gamma_out from the curvature term, or the hit's own gamma carried along
+  fp32_t gamma_out;
+
+  if (Cfg.en_curvature) begin : g_curv
+    logic unused_gamma;
+    assign gamma_out = in_i.gamma_out;
+    assign unused_gamma = ^in_i.info.gamma;
+  end else begin : g_no_curv
+    fp32_t s1_gamma_q, s2_gamma_q;
+    logic unused_gamma;
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        s1_gamma_q <= in_i.info.gamma;
+      end
+      if (s1_valid_q) begin
+        s2_gamma_q <= s1_gamma_q;
+      end
+    end
+
+    assign gamma_out = s2_gamma_q;
+    assign unused_gamma = ^in_i.gamma_out;
+  end
+
   always_comb begin
     out_d           = '0;
     out_d.status    = s2_status_q;
@@ -332,7 +338,7 @@ module krl_cone_update
     out_d.axis_u    = axis_u;
     out_d.axis_v    = axis_v;
     out_d.w_out     = s2_w_out_q;
-    out_d.gamma_out = s2_gamma_out_q;
+    out_d.gamma_out = s2_pass_cone_q ? gamma_out : '0;
   end
 
   logic            out_valid_q;

@@ -3,17 +3,19 @@
 // We decode the three octahedral normals to integer vectors m_k, ask the SFU for
 // s_k = rsqrt(m_k.m_k) and refine each s_k by one Newton step r_k = 1 - m_k.m_k s_k^2,
 // so that s_k (1 + r_k / 2) is good to about 2^-40. With Dj = (mj - m0).qj and
-// Cj = m0.qj the normal differences enter one sum of products as
-// sj Dj + sj Cj - s0 Cj + (rj / 2)(sj Cj) - (r0 / 2)(s0 Cj), which stays accurate
-// relative to the difference even for nearly equal normals. The sign of
-// s0 (m0.d) + s1 (m1.d) + s2 (m2.d) is known two cycles ahead and sets the
-// signs of that sum.
+// Cj = m0.qj the normal differences enter as N = sj Dj + sj Cj - s0 Cj, rounded once,
+// and the factor F = 2 w_hit / D joins late, in one sum of gamma, F N and the Newton
+// corrections (rj / 2)(F sj Cj) - (r0 / 2)(F s0 Cj). This stays accurate relative to
+// the difference even for nearly equal normals. The sign of
+// s0 (m0.d) + s1 (m1.d) + s2 (m2.d) sets the signs of the last sum.
 module krl_curvature
   import krl_pkg::*;
 #(
     parameter type sfu_req_t = krl_sfu_req_t,
     parameter type sfu_rsp_t = krl_sfu_rsp_t,
-    parameter int unsigned Latency = 25,
+    parameter int unsigned Latency = 27,
+    parameter int unsigned QdirCycle = 3,
+    parameter int unsigned FCycle = 16,
     localparam int unsigned NumAxes = 3,
     localparam int unsigned NumVerts = 3,
     localparam int unsigned Lanes = 2
@@ -31,6 +33,7 @@ module krl_curvature
     input fp32_t [ NumAxes-1:0]             q2_i,
     input fp32_t [ NumAxes-1:0]             dir_i,
     input fp32_t                            gamma_i,
+    input fp32_t                            f_i,
 
     output sfu_req_t [Lanes-1:0] sfu_req_o,
     input  sfu_rsp_t [Lanes-1:0] sfu_rsp_i,
@@ -54,7 +57,9 @@ module krl_curvature
   localparam int unsigned DotWinW = 64;
   localparam int unsigned NewtonTerms = 5;
   localparam int unsigned NewtonWinW = 96;
-  localparam int unsigned SumTerms = 11;
+  localparam int unsigned MainTerms = 6;
+  localparam int unsigned MainWinW = 96;
+  localparam int unsigned SumTerms = 6;
   localparam int unsigned SumWinW = 96;
   localparam int unsigned NumDots = 4;
   localparam int unsigned LaneA = 0;
@@ -63,33 +68,42 @@ module krl_curvature
   // Schedule in cycles after the hit is presented
   localparam int unsigned DecodeLat = 2;
   localparam int unsigned SopLat = 6;
+  localparam int unsigned MulLat = 3;
   localparam int unsigned ConvCycle = DecodeLat;
   localparam int unsigned QDotCycle = ConvCycle + 1;
-  localparam int unsigned DiffDotCycle = QDotCycle + 1;
   localparam int unsigned PackCycle = ConvCycle + 2;
   localparam int unsigned RsqrtCycle = PackCycle + 1;
   localparam int unsigned Root0Cycle = RsqrtCycle + SfuLat;
   localparam int unsigned Root12Cycle = Root0Cycle + 1;
   localparam int unsigned Newton0Cycle = Root0Cycle + 2;
-  localparam int unsigned SumCycle = Newton0Cycle + 1 + SopLat;
+  localparam int unsigned ResidualCycle = Newton0Cycle + 1 + SopLat;
+  localparam int unsigned MainCycle = Root12Cycle + SopLat;
+  localparam int unsigned FacingCycle = Root12Cycle + SopLat;
+  localparam int unsigned ScaledCycle = Root0Cycle + SopLat;
+  localparam int unsigned WeightedCycle = ScaledCycle + MulLat;
+  localparam int unsigned SumCycle = WeightedCycle + 2;
   localparam int unsigned Stages = SumCycle + SopLat;
 
-  // The instance states the latency that its schedule expects.
+  // The instance states the cycles that its schedule expects.
   if (Latency != Stages) begin : g_bad_latency
-    $error("krl_curvature has a fixed latency of 25 cycles");
+    $error("krl_curvature has a fixed latency of 27 cycles");
   end
 
-  localparam int unsigned EarlySlot = slot_for(0, DiffDotCycle);
+  // q and d are read on one odd cycle, and F on the even cycle of the first scaled dots.
+  if (QdirCycle != QDotCycle || FCycle != ScaledCycle) begin : g_bad_input
+    $error("krl_curvature takes q and d in cycle 3 and F in cycle 16");
+  end
+
+  if (SumCycle <= ResidualCycle || SumCycle <= MainCycle) begin : g_bad_sum
+    $error("krl_curvature starts its last sum before every operand is ready");
+  end
+
   localparam int unsigned GammaSumSlot = slot_for(0, SumCycle);
   localparam int unsigned GammaOutSlot = slot_for(0, Latency);
   localparam int unsigned LengthSlot = slot_for(PackCycle + 1, Newton0Cycle + 1);
-  localparam int unsigned TermSlot = slot_for(Root12Cycle, SumCycle);
-  localparam int unsigned ScaledCycle = Root12Cycle + SopLat;
-
-  // The facing sign is held for one hit only, so the sum must start right after it.
-  if (SumCycle != ScaledCycle + 2) begin : g_bad_facing
-    $error("krl_curvature needs the facing sign two cycles before the sum");
-  end
+  localparam int unsigned FSlot = slot_for(FCycle, SumCycle);
+  localparam int unsigned MainSlot = slot_for(MainCycle, SumCycle);
+  localparam int unsigned FacingSlot = slot_for(FacingCycle, SumCycle);
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
@@ -108,13 +122,6 @@ module krl_curvature
     fp32_t hi;
     fp32_t lo;
   } split_t;
-
-  // Operands of the final sum that are ready when s1 and s2 arrive
-  typedef struct packed {
-    fp32_t [NumVerts-1:0] root;
-    fp32_t [1:0]          diff_dot;
-    fp32_t [1:0]          base_dot;
-  } term_t;
 
   // Integer to FP32, for values whose leading one is known to lie within Width bits
   function automatic fp32_t int_to_fp(logic [31:0] value, int unsigned count, exp_calc_t weight);
@@ -150,7 +157,7 @@ module krl_curvature
   end
 
   // Context lines
-  early_t [EarlySlot:0] early_q;
+  early_t early_q, early;
   late_t [GammaOutSlot:0] late_q;
   late_t late_in;
 
@@ -160,10 +167,18 @@ module krl_curvature
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
-      early_q <= {early_q[EarlySlot-1:0], early_t'{q1: q1_i, q2: q2_i, dir: dir_i}};
-      late_q  <= {late_q[GammaOutSlot-1:0], late_in};
+      late_q <= {late_q[GammaOutSlot-1:0], late_in};
     end
   end
+
+  // q and d come for the even dots and are held for the odd ones.
+  always_ff @(posedge clk_i) begin
+    if (!phase_i) begin
+      early_q <= early_t'{q1: q1_i, q2: q2_i, dir: dir_i};
+    end
+  end
+
+  assign early = phase_i ? early_q : early_t'{q1: q1_i, q2: q2_i, dir: dir_i};
 
   // Decode
   logic [NumVerts-1:0][NumAxes-1:0] sign;
@@ -402,15 +417,10 @@ module krl_curvature
   always_comb begin
     if (!phase_i) begin
       dot_a = {m_fp_q[1], m_fp_q[0], m_fp_q[0], m_fp_q[0]};
-      dot_b = {
-        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
-      };
     end else begin
       dot_a = {{NumAxes{32'h0}}, m_fp_q[2], diff_fp_q[1], diff_fp_q[0]};
-      dot_b = {
-        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
-      };
     end
+    dot_b = {early.dir, early.dir, early.q2, early.q1};
   end
 
   for (genvar i = 0; i < NumDots; i++) begin : g_dot
@@ -438,7 +448,7 @@ module krl_curvature
 
   // Scaled dots s0 C1 and s0 C2 on odd cycles, s1 C1 and s2 C2 on even cycles
   fp32_t root0_q;
-  fp32_t [1:0] scaled_res, scaled0_q;
+  fp32_t [1:0] scaled_res;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[Root0Cycle]) begin
@@ -474,27 +484,66 @@ module krl_curvature
       .res_lo_o()
   );
 
-  // Operand lines up to the final sum
-  term_t term_in;
-  term_t [TermSlot:0] term_q;
-  fp32_t [3:0] scaled_q;
-  logic facing_q;
-  fp32_t residual0_q;
+  // N = s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
+  fp32_t [MainTerms-1:0] main_a, main_b;
+  fp32_t main_sum;
 
-  assign term_in = '{
-          root: {root_b, root_a, root0_q},
-          diff_dot: {diff_dot_q[1], diff_dot_q[0]},
-          base_dot: {base_dot_q[1], base_dot_q[0]}
-      };
+  assign main_a = {root_a, root_b, root_a, root0_q, root_b, root0_q};
+  assign main_b = {
+    diff_dot_q[0], diff_dot_q[1], base_dot_q[0], base_dot_q[0], base_dot_q[1], base_dot_q[1]
+  };
+
+  krl_fp_sop #(
+      .NumTerms(MainTerms),
+      .WinW    (MainWinW),
+      .Latency (SopLat)
+  ) u_main (
+      .clk_i   (clk_i),
+      .a_i     (main_a),
+      .b_i     (main_b),
+      .neg_i   (6'b000101),
+      .res_o   (main_sum),
+      .res_lo_o()
+  );
+
+  // F times the scaled dots, F s0 Cj on odd cycles and F sj Cj on even cycles
+  fp32_t [FSlot:0] f_q;
+  fp32_t [1:0] weighted_res;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
-      scaled0_q   <= scaled_res;
+      f_q <= {f_q[FSlot-1:0], f_i};
+    end
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_weighted
+    krl_fp_mul #(
+        .Latency(MulLat)
+    ) u_weighted (
+        .clk_i(clk_i),
+        .a_i  (phase_i ? f_i : f_q[0]),
+        .b_i  (scaled_res[j]),
+        .neg_i(1'b0),
+        .res_o(weighted_res[j])
+    );
+  end
+
+  // Operand lines up to the final sum
+  fp32_t [MainSlot:0] main_q;
+  logic [FacingSlot:0] facing_q;
+  fp32_t residual0_q;
+  fp32_t [NumVerts-1:0] residual_q;
+  fp32_t [1:0] weighted0_q, weighted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
       residual0_q <= residual_a;
+      weighted_q  <= weighted_res;
     end else begin
-      term_q   <= {term_q[TermSlot-1:0], term_in};
-      scaled_q <= {scaled_res, scaled0_q};
-      facing_q <= !facing[Fp32W-1] && facing[Fp32W-2:0] != '0;
+      main_q      <= {main_q[MainSlot-1:0], main_sum};
+      facing_q    <= {facing_q[FacingSlot-1:0], !facing[Fp32W-1] && facing[Fp32W-2:0] != '0};
+      residual_q  <= {residual_b, residual_a, residual0_q};
+      weighted0_q <= weighted_res;
     end
   end
 
@@ -506,51 +555,24 @@ module krl_curvature
     return {value[Fp32W-1], value[Fp32MagW-1:Fp32FracW] - 1'b1, value[Fp32FracW-1:0]};
   endfunction
 
-  // gamma +/- (s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
-  //            + (r1 / 2) s1 C1 - (r0 / 2) s0 C1 + (r2 / 2) s2 C2 - (r0 / 2) s0 C2)
-  term_t term;
-  fp32_t [3:0] scaled;
+  // gamma +/- (F N + (r1 / 2) F s1 C1 - (r0 / 2) F s0 C1 + (r2 / 2) F s2 C2 - (r0 / 2) F s0 C2)
   fp32_t half0, half1, half2;
   fp32_t [SumTerms-1:0] sum_a, sum_b;
   logic [SumTerms-1:0] sum_neg;
   fp32_t sum;
 
-  assign term = term_q[TermSlot];
-  assign scaled = scaled_q;
-  assign half0 = half(residual0_q);
-  assign half1 = half(residual_a);
-  assign half2 = half(residual_b);
+  assign half0 = half(residual_q[0]);
+  assign half1 = half(residual_q[1]);
+  assign half2 = half(residual_q[2]);
 
-  // scaled holds {s2 C2, s1 C1, s0 C2, s0 C1}
-  assign sum_a = {
-    late_q[GammaSumSlot].gamma,
-    term.root[1],
-    term.root[2],
-    term.root[1],
-    term.root[0],
-    term.root[2],
-    term.root[0],
-    half1,
-    half0,
-    half2,
-    half0
-  };
+  // weighted0_q holds {F s0 C2, F s0 C1}, weighted_q holds {F s2 C2, F s1 C1}
+  assign sum_a = {late_q[GammaSumSlot].gamma, f_q[FSlot], half1, half0, half2, half0};
   assign sum_b = {
-    Fp32One,
-    term.diff_dot[0],
-    term.diff_dot[1],
-    term.base_dot[0],
-    term.base_dot[0],
-    term.base_dot[1],
-    term.base_dot[1],
-    scaled[2],
-    scaled[0],
-    scaled[3],
-    scaled[1]
+    Fp32One, main_q[MainSlot], weighted_q[0], weighted0_q[0], weighted_q[1], weighted0_q[1]
   };
 
   // Rays that meet the side the normals face see the surface with the opposite sign.
-  assign sum_neg = facing_q ? 11'b011_1010_1010 : 11'b000_0101_0101;
+  assign sum_neg = facing_q[FacingSlot] ? 6'b011010 : 6'b000101;
 
   krl_fp_sop #(
       .NumTerms(SumTerms),

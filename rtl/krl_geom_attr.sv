@@ -3,9 +3,9 @@
 // We screen the record's UV values and form A_uv from exact UV edges with one
 // rounding, as the position phase does for c, while W * H is converted to FP32
 // beside it. One SFU lane returns log2|A_uv| and log2(W * H), and the curvature
-// term and the major axis share the other lanes. Hits arrive on odd cycles and
-// leave after a fixed latency, which the curvature build lengthens for its
-// Newton step.
+// term and the major axis share the other lanes. Hits arrive on odd cycles, the
+// position phase's results come from the cone tables at the read cycles of the
+// hit schedule, and the hit leaves two cycles before gamma_out and the axis.
 module krl_geom_attr
   import krl_pkg::*;
 #(
@@ -23,8 +23,12 @@ module krl_geom_attr
     /* verilator lint_on SYNCASYNCNET */
     input logic phase_i,
 
-    input logic in_valid_i,
-    input in_t  in_i,
+    input logic            in_valid_i,
+    input in_t             in_i,
+    input krl_cone_base_t  base_i,
+    input krl_cone_qdir_t  qdir_i,
+    input fp32_t           f_i,
+    input krl_cone_aniso_t aniso_i,
 
     output sfu_req_t [Lanes-1:0] sfu_req_o,
     input  sfu_rsp_t [Lanes-1:0] sfu_rsp_i,
@@ -55,9 +59,18 @@ module krl_geom_attr
   localparam int unsigned WhCycle = WhLogCycle - AreaStages;
   localparam int unsigned BaseCycle = AuvLogCycle + SfuLat;
 
-  // The curvature term takes a Newton step after its rsqrt and finishes later.
-  localparam int unsigned CurvLatency = 25;
-  localparam int unsigned Latency = Cfg.en_curvature ? CurvLatency : BaseCycle;
+  // The cone groups are there one cycle after their reads. The hit leaves with
+  // the base group, and the curvature term and the axis end two cycles later.
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
+  localparam int unsigned EndCycle = Sched.attr_end;
+  localparam int unsigned Latency = EndCycle - 2;
+  localparam int unsigned QdirCycle = Sched.qdir_rd + 1;
+  localparam int unsigned FCycle = Sched.f_rd + 1;
+  localparam int unsigned WeightCycle = Sched.aniso_rd + 1;
+
+  if (Sched.base_rd + 1 != Latency || Latency < BaseCycle) begin : g_bad_base
+    $error("krl_geom_attr needs the base group with its own logarithms");
+  end
 
   localparam int unsigned CtxSlot = slot_for(EdgeCycle, Latency);
   localparam int unsigned SizeSlot = slot_for(EdgeCycle, WhCycle);
@@ -66,9 +79,8 @@ module krl_geom_attr
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
   typedef struct packed {
-    krl_disp_info_t  info;
-    krl_cone_entry_t cone;
-    logic            record_err;
+    krl_disp_info_t info;
+    logic           record_err;
   } ctx_t;
 
   typedef struct packed {
@@ -112,20 +124,11 @@ module krl_geom_attr
   ctx_t  ctx_in;
   size_t size_in;
 
-  // The feature fields of the row are used at the start of the phase only, and
-  // the cone update takes gamma from the curvature term where there is one.
+  // The cone update takes gamma from the curvature term where there is one.
   always_comb begin
     ctx_in.info = in_i.info;
-    ctx_in.cone = in_i.cone;
-    ctx_in.cone.curv_q1 = '0;
-    ctx_in.cone.curv_q2 = '0;
-    ctx_in.cone.curv_dir = '0;
-    ctx_in.cone.axis_b1 = '0;
-    ctx_in.cone.axis_b2 = '0;
-    ctx_in.cone.axis_b1_lo = '0;
-    ctx_in.cone.axis_b2_lo = '0;
     if (Cfg.en_curvature) begin
-      ctx_in.cone.gamma = '0;
+      ctx_in.info.gamma = '0;
     end
     ctx_in.record_err = record_err;
     size_in.height = SizeW'(in_i.desc.height_m1) + 1'b1;
@@ -260,17 +263,20 @@ module krl_geom_attr
     krl_curvature #(
         .sfu_req_t(sfu_req_t),
         .sfu_rsp_t(sfu_rsp_t),
-        .Latency  (CurvLatency)
+        .Latency  (EndCycle),
+        .QdirCycle(QdirCycle),
+        .FCycle   (FCycle)
     ) u_curvature (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .phase_i    (phase_i),
         .in_valid_i (in_valid_i),
         .nrm_i      (in_i.record.nrm),
-        .q1_i       (in_i.cone.curv_q1),
-        .q2_i       (in_i.cone.curv_q2),
-        .dir_i      (in_i.cone.curv_dir),
-        .gamma_i    (in_i.cone.gamma),
+        .q1_i       (qdir_i.q1),
+        .q2_i       (qdir_i.q2),
+        .dir_i      (qdir_i.dir),
+        .gamma_i    (in_i.info.gamma),
+        .f_i        (f_i),
         .sfu_req_o  (curv_req),
         .sfu_rsp_i  (sfu_rsp_i[LaneCurv+:CurvLanes]),
         .gamma_out_o(gamma_out)
@@ -280,24 +286,26 @@ module krl_geom_attr
     assign gamma_out = '0;
   end
 
-  // Major axis on the last lane, late in the phase
+  // Major axis on the last lane, at the end of the phase
   sfu_req_t axis_req;
   logic [AxisW-1:0] axis_u, axis_v;
 
   if (Cfg.en_aniso) begin : g_aniso
     krl_major_axis #(
-        .sfu_req_t(sfu_req_t),
-        .sfu_rsp_t(sfu_rsp_t)
+        .sfu_req_t  (sfu_req_t),
+        .sfu_rsp_t  (sfu_rsp_t),
+        .WeightCycle(WeightCycle),
+        .Latency    (EndCycle)
     ) u_major_axis (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .phase_i   (phase_i),
         .in_valid_i(in_valid_i),
         .uv_i      (uv),
-        .b1_i      (in_i.cone.axis_b1),
-        .b2_i      (in_i.cone.axis_b2),
-        .b1_lo_i   (in_i.cone.axis_b1_lo),
-        .b2_lo_i   (in_i.cone.axis_b2_lo),
+        .b1_i      (aniso_i.axis_b1),
+        .b2_i      (aniso_i.axis_b2),
+        .b1_lo_i   (aniso_i.axis_b1_lo),
+        .b2_lo_i   (aniso_i.axis_b2_lo),
         .sfu_req_o (axis_req),
         .sfu_rsp_i (sfu_rsp_i[LaneAxis]),
         .axis_u_o  (axis_u),
@@ -309,7 +317,7 @@ module krl_geom_attr
     assign axis_v   = '0;
   end
 
-  // Lane 2 carries the third normal early and the axis late, so they never meet.
+  // Lane 2 carries the third normal and the axis on opposite phases, so they never meet.
   if (Lanes > 1) begin : g_lanes
     always_comb begin
       for (int l = 1; l < Lanes; l++) begin
@@ -323,7 +331,7 @@ module krl_geom_attr
     end
   end
 
-  // Fields ready at the base latency, delayed in the curvature build
+  // Logarithms, delayed to the base group in the curvature build
   out_t base_row, base_out;
 
   always_comb begin
@@ -331,8 +339,6 @@ module krl_geom_attr
     base_row.log_auv  = sfu_rsp_i[0].log2;
     base_row.auv_zero = sfu_rsp_i[0].is_zero;
     base_row.log_wh   = log_wh_q;
-    base_row.axis_u   = axis_u;
-    base_row.axis_v   = axis_v;
   end
 
   if (Latency == BaseCycle) begin : g_base_direct
@@ -350,12 +356,15 @@ module krl_geom_attr
   end
 
   // Result to the cone update
+  // gamma_out and the axis belong to the hit that left two cycles earlier.
   always_comb begin
     out_o            = base_out;
     out_o.info       = ctx_q[CtxSlot].info;
-    out_o.cone       = ctx_q[CtxSlot].cone;
+    out_o.cone       = base_i;
     out_o.record_err = ctx_q[CtxSlot].record_err;
     out_o.gamma_out  = gamma_out;
+    out_o.axis_u     = axis_u;
+    out_o.axis_v     = axis_v;
   end
 
   assign out_valid_o = valid_q[Latency];
@@ -363,9 +372,7 @@ module krl_geom_attr
   // Fields that the attribute phase does not read in every build
   logic unused_in;
   always_comb begin
-    unused_in = ^{in_i.record.nrm, in_i.cone.curv_q1, in_i.cone.curv_q2, in_i.cone.curv_dir,
-                  in_i.cone.axis_b1, in_i.cone.axis_b2, in_i.cone.axis_b1_lo,
-                  in_i.cone.axis_b2_lo, curv_req, axis_req};
+    unused_in = ^{in_i.record.nrm, qdir_i, f_i, aniso_i, curv_req, axis_req};
     for (int l = 0; l < Lanes; l++) begin
       unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
       if (l > 0) begin

@@ -2,14 +2,18 @@
 //
 // We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) with one rounding
 // per component, from the record's UV values directly and from both the high
-// and low parts of B1 and B2, so no edge pair is needed. Both components are
-// then aligned to a 16-bit fixed point, one SFU rsqrt of their squared length
-// normalizes them, and the result is rounded to s1.14. A zero image gives (1.0, 0).
+// and low parts of B1 and B2, so no edge pair is needed. The weights come later
+// than the UV values, in cycle WeightCycle, and the UV values wait for them. Both
+// components are then aligned to a 16-bit fixed point, one SFU rsqrt of their
+// squared length normalizes them, and the result is rounded to s1.14. A zero
+// image gives (1.0, 0).
 module krl_major_axis
   import krl_pkg::*;
 #(
     parameter type sfu_req_t = krl_sfu_req_t,
     parameter type sfu_rsp_t = krl_sfu_rsp_t,
+    parameter int unsigned WeightCycle = 3,
+    parameter int unsigned Latency = WeightCycle + 16,
     localparam int unsigned NumVerts = 3,
     localparam int unsigned NumCoords = 2
 ) (
@@ -58,14 +62,26 @@ module krl_major_axis
 
   // Schedule in cycles after the hit is presented
   localparam int unsigned SopLat = 6;
-  localparam int unsigned ImageCycle = 1;
+  localparam int unsigned ImageCycle = WeightCycle;
   localparam int unsigned AlignCycle = ImageCycle + SopLat + 1;
   localparam int unsigned SquareCycle = AlignCycle + 1;
   localparam int unsigned LengthCycle = SquareCycle + 1;
   localparam int unsigned RsqrtCycle = LengthCycle + 1;
   localparam int unsigned ScaleCycle = RsqrtCycle + SfuLat;
-  localparam int unsigned Latency = ScaleCycle + 1;
+  localparam int unsigned Stages = ScaleCycle + 1;
 
+  // The instance states the cycles that its schedule expects. The u component
+  // comes first, with phase_i low, so the weights come an odd number of cycles
+  // after the hit.
+  if (WeightCycle % 2 != 1) begin : g_bad_weight
+    $error("krl_major_axis takes its weights an odd number of cycles after the hit");
+  end
+
+  if (Latency != Stages) begin : g_bad_latency
+    $error("krl_major_axis ends 16 cycles after its weights");
+  end
+
+  localparam int unsigned UvSlot = slot_for(0, ImageCycle + 1);
   localparam int unsigned FixSlot = slot_for(AlignCycle, ScaleCycle);
 
   typedef logic signed [SignedW-1:0] fix_t;
@@ -86,19 +102,31 @@ module krl_major_axis
     end
   end
 
-  // Inputs
+  // UV line, and the weights held for the v component
+  fp32_t [UvSlot:0][NumVerts-1:0][NumCoords-1:0] uv_line_q;
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
   fp32_t b1_q, b2_q, b1_lo_q, b2_lo_q;
+  fp32_t b1, b2, b1_lo, b2_lo;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
-      uv_q    <= uv_i;
+      uv_line_q[0] <= uv_i;
+      for (int m = 1; m <= UvSlot; m++) begin
+        uv_line_q[m] <= uv_line_q[m-1];
+      end
+    end else begin
       b1_q    <= b1_i;
       b2_q    <= b2_i;
       b1_lo_q <= b1_lo_i;
       b2_lo_q <= b2_lo_i;
     end
   end
+
+  assign uv_q  = uv_line_q[UvSlot];
+  assign b1    = phase_i ? b1_q : b1_i;
+  assign b2    = phase_i ? b2_q : b2_i;
+  assign b1_lo = phase_i ? b1_lo_q : b1_lo_i;
+  assign b2_lo = phase_i ? b2_lo_q : b2_lo_i;
 
   // Image: u on even cycles, v on odd cycles, as u1 B1 + u2 B2 - u0 B1 - u0 B2
   // with each weight taken as its high and low part
@@ -119,7 +147,7 @@ module krl_major_axis
   ) u_image (
       .clk_i   (clk_i),
       .a_i     ({uv1, uv1, uv2, uv2, uv0, uv0, uv0, uv0}),
-      .b_i     ({b1_q, b1_lo_q, b2_q, b2_lo_q, b1_q, b1_lo_q, b2_q, b2_lo_q}),
+      .b_i     ({b1, b1_lo, b2, b2_lo, b1, b1_lo, b2, b2_lo}),
       .neg_i   (8'b0000_1111),
       .res_o   (image),
       .res_lo_o()
