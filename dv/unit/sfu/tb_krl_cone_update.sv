@@ -18,6 +18,8 @@ module tb_krl_cone_update;
   localparam logic [AxisW-1:0] AxisOne = 16'h4000;
   localparam int unsigned TagW = tag_w(TbCfg);
   localparam int unsigned Latency = 3;
+  // gamma_out and the axis of a hit come this many cycles after it
+  localparam int unsigned LateDelay = 2;
   localparam int unsigned HistDepth = 8;
   localparam int unsigned NumHits = 400000;
   localparam real LogScale = 2.0 ** LogFracW;
@@ -95,6 +97,7 @@ module tb_krl_cone_update;
   } expect_t;
 
   expect_t hist[HistDepth];
+  krl_attr_out_t late_hist[LateDelay];
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned status_seen[16];
@@ -236,7 +239,7 @@ module tb_krl_cone_update;
     res.lod_minor = krl_lod_t'(lod);
     if (!status[StatusW-1] && hit.info.secondary) begin
       res.w_out = hit.cone.w_hit;
-      res.gamma_out = hit.cone.gamma;
+      res.gamma_out = hit.info.gamma;
       cov[CovSecondary]++;
     end
     return res;
@@ -292,7 +295,7 @@ module tb_krl_cone_update;
     hit.cone.w_zero = one_in(16);
     hit.cone.cd_zero = one_in(16);
     hit.cone.w_hit = $urandom();
-    hit.cone.gamma = $urandom();
+    hit.info.gamma = $urandom();
     hit.cone.log_w = random_log();
     hit.cone.log_cd = random_log();
     hit.cone.log_cc = random_log();
@@ -332,12 +335,17 @@ module tb_krl_cone_update;
   endtask
 
   // Check the output due this cycle, then drive the next input
+  // The late fields on the input belong to the hit of two cycles before, and are
+  // random when there was none.
   task automatic step(logic valid, krl_attr_out_t hit);
     int unsigned slot;
     int unsigned old_slot;
+    int unsigned late_slot;
     expect_t e;
+    krl_attr_out_t late;
     @(negedge clk);
     slot = cycle % HistDepth;
+    late_slot = cycle % LateDelay;
     old_slot = (cycle + HistDepth - Latency) % HistDepth;
     e = hist[old_slot];
     if (feat_valid !== e.valid) begin
@@ -386,7 +394,12 @@ module tb_krl_cone_update;
     // Registers change every cycle, and the model takes the values seen on entry
     regs = random_regs();
     in_valid = valid;
+    late = late_hist[late_slot];
     in = hit;
+    in.gamma_out = late.gamma_out;
+    in.axis_u = late.axis_u;
+    in.axis_v = late.axis_v;
+    late_hist[late_slot] = valid ? hit : random_hit();
     e.valid = valid;
     e.tag = hit.info.tag[TagW-1:0];
     e.result = '0;
@@ -432,6 +445,7 @@ module tb_krl_cone_update;
     in = '0;
     regs = random_regs();
     clear_history();
+    foreach (late_hist[k]) late_hist[k] = random_hit();
     for (int k = 0; k < 16; k++) status_seen[k] = 0;
     for (int k = 0; k < NumCov; k++) cov[k] = 0;
     repeat (4) @(negedge clk);
