@@ -37,11 +37,11 @@ bind krl_geom_pos krl_geom_pos_fp_cover #(
 
 // Curvature dots on both cycles, except the fourth, whose odd cycle sums zeros
 `KRL_SOP_COVER(krl_curvature, u_dot0_cover, g_dot[0].u_dot.u_sum,
-               valid_q[QDotCycle] || valid_q[DiffDotCycle]);
+               valid_q[QDotCycle] || valid_q[QDotCycle+1]);
 `KRL_SOP_COVER(krl_curvature, u_dot1_cover, g_dot[1].u_dot.u_sum,
-               valid_q[QDotCycle] || valid_q[DiffDotCycle]);
+               valid_q[QDotCycle] || valid_q[QDotCycle+1]);
 `KRL_SOP_COVER(krl_curvature, u_dot2_cover, g_dot[2].u_dot.u_sum,
-               valid_q[QDotCycle] || valid_q[DiffDotCycle]);
+               valid_q[QDotCycle] || valid_q[QDotCycle+1]);
 `KRL_SOP_COVER(krl_curvature, u_dot3_cover, g_dot[3].u_dot.u_sum, valid_q[QDotCycle]);
 
 // Curvature scaled dots: s0 on odd cycles, s1 and s2 on even cycles
@@ -50,8 +50,15 @@ bind krl_geom_pos krl_geom_pos_fp_cover #(
 `KRL_MUL_COVER(krl_curvature, u_scaled1_cover, g_scaled[1].u_scaled,
                valid_q[Root0Cycle] || valid_q[Root12Cycle]);
 
-// Curvature facing test and final sum, once per hit
+// Curvature products with F: s0 on odd cycles, s1 and s2 on even cycles
+`KRL_MUL_COVER(krl_curvature, u_weighted0_cover, g_weighted[0].u_weighted,
+               valid_q[ScaledCycle] || valid_q[ScaledCycle+1]);
+`KRL_MUL_COVER(krl_curvature, u_weighted1_cover, g_weighted[1].u_weighted,
+               valid_q[ScaledCycle] || valid_q[ScaledCycle+1]);
+
+// Curvature facing test, normal sum and final sum, once per hit
 `KRL_SOP_COVER(krl_curvature, u_facing_cover, u_facing.u_sum, valid_q[Root12Cycle]);
+`KRL_SOP_COVER(krl_curvature, u_main_cover, u_main.u_sum, valid_q[Root12Cycle]);
 `KRL_SOP_COVER(krl_curvature, u_sum_cover, u_sum.u_sum, valid_q[SumCycle]);
 
 // Major axis: u on even cycles and v on odd cycles
