@@ -11,8 +11,10 @@ module tb_krl_geom;
   localparam int unsigned NumCycles = 200000;
   localparam int unsigned DiffLat = 5;
   localparam int unsigned SopLat = 6;
-  localparam int unsigned PosLatency = 26;
-  localparam int unsigned AttrLatency = 17;
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
+  localparam int unsigned PosLatency = Sched.base_wr;
+  localparam int unsigned AttrLatency = Sched.base_rd + 1;
+  localparam int unsigned MulShortLat = 3;
   localparam real LogTol = $pow(2.0, -18);
   localparam real LogScale = $pow(2.0, LogFrac);
 
@@ -225,10 +227,10 @@ module tb_krl_geom;
     return v;
   endfunction
 
-  int sop_checked[5] = '{0, 0, 0, 0, 0};
-  int sop_loose[5] = '{0, 0, 0, 0, 0};
-  int sop_not_nearest[5] = '{0, 0, 0, 0, 0};
-  real sop_worst_loose[5] = '{0.0, 0.0, 0.0, 0.0, 0.0};
+  int sop_checked[6] = '{0, 0, 0, 0, 0, 0};
+  int sop_loose[6] = '{0, 0, 0, 0, 0, 0};
+  int sop_not_nearest[6] = '{0, 0, 0, 0, 0, 0};
+  real sop_worst_loose[6] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0.0};
 
   task automatic check_sop(int index, sop_vec_t v, logic [31:0] got);
     dd_t exact;
@@ -267,8 +269,9 @@ module tb_krl_geom;
   logic [31:0] sop4p_res;
   logic [31:0] mul_a, mul_b;
   logic mul_neg;
-  logic [31:0] mul_res;
+  logic [31:0] mul_res, mul_short_res;
   sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$], mul_queue[$];
+  sop_vec_t mul_short_queue[$];
 
   krl_fp_sop #(
       .NumTerms(8),
@@ -330,6 +333,17 @@ module tb_krl_geom;
       .res_o(mul_res)
   );
 
+  // The same products with the shortest latency
+  krl_fp_mul #(
+      .Latency(MulShortLat)
+  ) u_mul_short (
+      .clk_i(clk),
+      .a_i  (mul_a),
+      .b_i  (mul_b),
+      .neg_i(mul_neg),
+      .res_o(mul_short_res)
+  );
+
   // One product of a two-term vector, which is always rounded exactly. Every eighth b is
   // near 2 / a, so that the rounding often carries into the exponent.
   function automatic sop_vec_t gen_mul();
@@ -352,6 +366,9 @@ module tb_krl_geom;
     sop_vec_t v;
     if (sop4p_queue.size() > SopLat) check_sop(3, sop4p_queue.pop_front(), sop4p_res);
     if (mul_queue.size() > SopLat) check_sop(4, mul_queue.pop_front(), mul_res);
+    if (mul_short_queue.size() > MulShortLat) begin
+      check_sop(5, mul_short_queue.pop_front(), mul_short_res);
+    end
     v = gen_sop(4);
     for (int i = 0; i < 4; i++) begin
       v.b[i] = {v.b[i][31:23], 23'h0};
@@ -365,6 +382,7 @@ module tb_krl_geom;
     mul_b   <= v.b[0];
     mul_neg <= v.neg[0];
     mul_queue.push_back(v);
+    mul_short_queue.push_back(v);
   end
 
   always @(posedge clk) begin
@@ -406,24 +424,38 @@ module tb_krl_geom;
   krl_pos_in_t pos_in;
   krl_sfu_req_t [PosLanes-1:0] pos_sfu_req;
   krl_sfu_rsp_t [PosLanes-1:0] pos_sfu_rsp;
+  logic pos_ok_valid;
+  logic [TagW-1:0] pos_ok_tag;
   logic pos_out_valid;
   logic [TagW-1:0] pos_out_tag;
-  krl_cone_entry_t pos_out;
+  krl_cone_base_t pos_out;
+  logic [2:0] pos_feature_wr;
 
   krl_geom_pos #(
       .Cfg(Cfg)
   ) u_pos (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .phase_i    (phase_q),
-      .in_valid_i (pos_valid),
-      .in_tag_i   (pos_tag),
-      .in_i       (pos_in),
-      .sfu_req_o  (pos_sfu_req),
-      .sfu_rsp_i  (pos_sfu_rsp),
-      .out_valid_o(pos_out_valid),
-      .out_tag_o  (pos_out_tag),
-      .out_o      (pos_out)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .phase_i       (phase_q),
+      .in_valid_i    (pos_valid),
+      .in_tag_i      (pos_tag),
+      .in_i          (pos_in),
+      .sfu_req_o     (pos_sfu_req),
+      .sfu_rsp_i     (pos_sfu_rsp),
+      .pos_ok_valid_o(pos_ok_valid),
+      .pos_ok_tag_o  (pos_ok_tag),
+      .base_wr_o     (pos_out_valid),
+      .base_wr_tag_o (pos_out_tag),
+      .base_o        (pos_out),
+      .qdir_wr_o     (pos_feature_wr[0]),
+      .qdir_wr_tag_o (),
+      .qdir_o        (),
+      .f_wr_o        (pos_feature_wr[1]),
+      .f_wr_tag_o    (),
+      .f_o           (),
+      .aniso_wr_o    (pos_feature_wr[2]),
+      .aniso_wr_tag_o(),
+      .aniso_o       ()
   );
 
   tb_krl_sfu_model #(
@@ -441,7 +473,7 @@ module tb_krl_geom;
     bit thin;
   } pos_item_t;
 
-  pos_item_t pos_queue[$];
+  pos_item_t pos_queue[$], pos_ok_queue[$];
   logic [2:0][31:0] cross_seen[$];
   logic [31:0] dd_seen[$], cd_seen[$], cc_seen[$], whit_seen[$];
   int pos_checked = 0;
@@ -502,6 +534,8 @@ module tb_krl_geom;
       in.pos[2] = {32'h0, fp_of(0.5 + $pow(2.0, -23)), fp_of(0.5)};
       in.dir = {fp_of(1.0), 32'h0, 32'h0};
     end
+    // The intake scales the direction before the position phase.
+    in.dir = fp32_dir_scale(in.dir);
     return in;
   endfunction
 
@@ -591,7 +625,6 @@ module tb_krl_geom;
 
     // Cone table row
     if (pos_out_tag != item.tag) fail("position tag");
-    if (pos_out.gamma != item.in.gamma) fail("gamma passthrough");
     if (pos_out.w_hit != whit_got) fail("w_hit differs from the value sent to the SFU");
     if (pos_out.w_zero != (whit_got[30:23] == 8'h00)) fail("w_zero");
     if (pos_out.cc_zero != (cc_got[30:23] == 8'h00)) fail("cc_zero");
@@ -629,6 +662,7 @@ module tb_krl_geom;
     if (!rst_n) begin
       pos_valid <= 1'b0;
       pos_queue.delete();
+      pos_ok_queue.delete();
       cross_seen.delete();
       dd_seen.delete();
       cd_seen.delete();
@@ -644,6 +678,16 @@ module tb_krl_geom;
         cc_seen.push_back(pos_sfu_req[1].operand);
       end
       if (u_pos.valid_q[u_pos.DotCycle+1]) cross_seen.push_back(u_pos.cross_q);
+      if (pos_feature_wr != '0) fail("feature group written in the minimal build");
+      if (pos_ok_valid) begin
+        if (pos_ok_queue.size() == 0) begin
+          fail("unexpected tag report");
+        end else begin
+          item = pos_ok_queue.pop_front();
+          if (cycle - item.cycle != longint'(Sched.pos_ok)) fail("tag report cycle");
+          if (pos_ok_tag != item.tag) fail("tag report tag");
+        end
+      end
       if (pos_out_valid) begin
         if (pos_queue.size() == 0) begin
           fail("unexpected position result");
@@ -662,6 +706,7 @@ module tb_krl_geom;
         pos_in <= item.in;
         pos_tag <= item.tag;
         pos_queue.push_back(item);
+        pos_ok_queue.push_back(item);
       end
     end
   end
@@ -675,6 +720,10 @@ module tb_krl_geom;
   krl_sfu_rsp_t [AttrLanes-1:0] attr_sfu_rsp;
   logic attr_out_valid;
   krl_attr_out_t attr_out;
+  krl_cone_base_t attr_base;
+  krl_cone_qdir_t attr_qdir;
+  fp32_t attr_f;
+  krl_cone_aniso_t attr_aniso;
 
   krl_geom_attr #(
       .Cfg(Cfg)
@@ -684,6 +733,10 @@ module tb_krl_geom;
       .phase_i    (phase_q),
       .in_valid_i (attr_valid),
       .in_i       (attr_in),
+      .base_i     (attr_base),
+      .qdir_i     (attr_qdir),
+      .f_i        (attr_f),
+      .aniso_i    (attr_aniso),
       .sfu_req_o  (attr_sfu_req),
       .sfu_rsp_i  (attr_sfu_rsp),
       .out_valid_o(attr_out_valid),
@@ -700,10 +753,11 @@ module tb_krl_geom;
 
   typedef struct {
     krl_attr_in_t in;
+    krl_cone_base_t base;
     longint unsigned cycle;
   } attr_item_t;
 
-  attr_item_t attr_queue[$];
+  attr_item_t attr_queue[$], base_queue[$];
   logic [31:0] auv_seen[$], area_seen[$];
   int attr_checked = 0, attr_errors_seen = 0, attr_zero_seen = 0;
   int auv_not_nearest = 0;
@@ -719,8 +773,7 @@ module tb_krl_geom;
     real origin[2], v1[2], v2[2];
     int kind;
     in = '0;
-    in.info = $bits(in.info)'($urandom);
-    for (int i = 0; i < $bits(in.cone); i++) in.cone[i] = 1'($urandom);
+    in.info = $bits(in.info)'({$urandom, $urandom});
     in.record.nrm = {$urandom, $urandom, $urandom};
     scale = $pow(2.0, int'($urandom_range(0, 24)) - 20);
     stretch = ($urandom_range(0, 2) == 0) ? $pow(2.0, real'($urandom_range(0, 24)) / 2.0) : 1.0;
@@ -761,7 +814,6 @@ module tb_krl_geom;
     dd_t du1, dv1, du2, dv2, auv;
     real area, err;
     bit record_err;
-    krl_cone_entry_t expected_cone;
     auv_got = auv_seen.pop_front();
     area_got = area_seen.pop_front();
     record_err = 1'b0;
@@ -772,15 +824,7 @@ module tb_krl_geom;
       end
     end
     if (attr_out.info != item.in.info) fail("info passthrough");
-    expected_cone = item.in.cone;
-    expected_cone.curv_q1 = '0;
-    expected_cone.curv_q2 = '0;
-    expected_cone.curv_dir = '0;
-    expected_cone.axis_b1 = '0;
-    expected_cone.axis_b2 = '0;
-    expected_cone.axis_b1_lo = '0;
-    expected_cone.axis_b2_lo = '0;
-    if (attr_out.cone != expected_cone) fail("cone passthrough");
+    if (attr_out.cone != item.base) fail("base group passthrough");
     if (attr_out.record_err != record_err) fail("record_err");
     area = real'(32'(item.in.desc.width_m1) + 1) * real'(32'(item.in.desc.height_m1) + 1);
     if (area_got != real_to_fp(area)) fail($sformatf("W*H %h for %f", area_got, area));
@@ -816,6 +860,7 @@ module tb_krl_geom;
     if (!rst_n) begin
       attr_valid <= 1'b0;
       attr_queue.delete();
+      base_queue.delete();
       auv_seen.delete();
       area_seen.delete();
     end else begin
@@ -830,13 +875,28 @@ module tb_krl_geom;
           check_attr(item);
         end
       end
+      // The base group is there in its data cycle only, and the groups of other builds never.
+      attr_base <= $bits(attr_base)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      attr_qdir <= $bits(
+          attr_qdir
+      )'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+      attr_f <= $urandom;
+      attr_aniso <= $bits(attr_aniso)'({$urandom, $urandom, $urandom, $urandom});
+      if (base_queue.size() != 0 && base_queue[0].cycle == cycle + 1) begin
+        attr_base <= base_queue.pop_front().base;
+      end
       attr_valid <= 1'b0;
       if (drive_en && !phase_q && $urandom_range(0, 3) != 0) begin
         item.in = gen_attr();
+        item.base = $bits(item.base)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
         item.cycle = cycle + 1;
         attr_valid <= 1'b1;
         attr_in <= item.in;
         attr_queue.push_back(item);
+        item.cycle = cycle + 1 + AttrLatency;
+        base_queue.push_back(item);
       end
     end
   end
@@ -867,7 +927,8 @@ module tb_krl_geom;
         sop_not_nearest[2], sop_worst_loose[0], sop_worst_loose[1], sop_worst_loose[2]);
     $display("sop4 with powers of two: %0d vectors, wide %0d, not nearest %0d, worst %.3f ulp",
              sop_checked[3], sop_loose[3], sop_not_nearest[3], sop_worst_loose[3]);
-    $display("mul: %0d vectors, exact rounding required", sop_checked[4]);
+    $display("mul: %0d vectors at %0d cycles, %0d at %0d cycles, exact rounding required",
+             sop_checked[4], SopLat, sop_checked[5], MulShortLat);
     $display("position: %0d hits, %0d with |n.d| < 2^-10", pos_checked, pos_grazing);
     $display("  c worst %.4f ulp, %0d components not nearest", worst_cross, cross_not_nearest);
     $display("  thin triangle c_z = %e (x 2^26 = %f), %.4f ulp from exact", thin_cz,
@@ -884,11 +945,15 @@ module tb_krl_geom;
              attr_errors_seen, attr_zero_seen);
     $display("  A_uv worst %.4f ulp, %0d not nearest", worst_auv, auv_not_nearest);
     $display("  log2 worst |A_uv| %e, W*H %e", worst_log_auv, worst_log_wh);
-    if (pos_queue.size() != 0 || attr_queue.size() != 0) fail("results missing at the end");
+    if (pos_queue.size() != 0 || pos_ok_queue.size() != 0 || attr_queue.size() != 0) begin
+      fail("results missing at the end");
+    end
     if (thin_cz_err < 0.0 || thin_cz_err > 1.0) fail("thin triangle not checked or off");
     if (resets_done != 1) fail("reset under traffic not run");
     if (td_checked == 0 || pos_checked == 0 || attr_checked == 0) fail("nothing checked");
-    if (sop_checked[3] == 0 || sop_checked[4] == 0) fail("operator variants not checked");
+    if (sop_checked[3] == 0 || sop_checked[4] == 0 || sop_checked[5] == 0) begin
+      fail("operator variants not checked");
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

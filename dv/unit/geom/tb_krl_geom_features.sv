@@ -26,9 +26,12 @@ module tb_krl_geom_features #(
   localparam real AxisTol = 1.0 / 1024.0;
   localparam real Float64Tol = 1.0 / 4096.0;
   localparam real OctMax = 32767.0;
-  // Fixed latencies: position phase, and attribute phase plus cone update
-  localparam int unsigned PosLatency = EnCurv ? 32 : (EnAniso ? 30 : 26);
-  localparam int unsigned AttrConeLatency = (EnCurv ? 25 : 17) + 3;
+  // Table writes and reads, and the attribute phase with the cone update
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
+  localparam int unsigned AttrConeLatency = Sched.attr_end + 1;
+  localparam int unsigned NumGroups = 4;
+  localparam real FTol = 1.0 / 65536.0;
+  localparam real WeightTol = 1.0 / 17592186044416.0;  // 2^-44
 
   // Scenes
   typedef enum int {
@@ -48,6 +51,13 @@ module tb_krl_geom_features #(
     NeedleCase,
     NumKinds
   } kind_e;
+
+  typedef enum int {
+    GroupBase,
+    GroupQdir,
+    GroupF,
+    GroupAniso
+  } group_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -78,12 +88,21 @@ module tb_krl_geom_features #(
   krl_pos_in_t pos_in;
   krl_sfu_req_t [PosLanes-1:0] pos_sfu_req;
   krl_sfu_rsp_t [PosLanes-1:0] pos_sfu_rsp;
-  logic pos_out_valid;
-  logic [TagW-1:0] pos_out_tag;
-  krl_cone_entry_t pos_out;
+  logic pos_ok_valid;
+  logic [TagW-1:0] pos_ok_tag;
+  logic [NumGroups-1:0] group_wr;
+  logic [NumGroups-1:0][TagW-1:0] group_wr_tag;
+  krl_cone_base_t pos_base;
+  krl_cone_qdir_t pos_qdir;
+  fp32_t pos_f;
+  krl_cone_aniso_t pos_aniso;
 
   logic attr_valid;
   krl_attr_in_t attr_in;
+  krl_cone_base_t attr_base;
+  krl_cone_qdir_t attr_qdir;
+  fp32_t attr_f;
+  krl_cone_aniso_t attr_aniso;
   krl_sfu_req_t [AttrLanes-1:0] attr_sfu_req;
   krl_sfu_rsp_t [AttrLanes-1:0] attr_sfu_rsp;
   logic attr_out_valid;
@@ -97,17 +116,28 @@ module tb_krl_geom_features #(
   krl_geom_pos #(
       .Cfg(Cfg)
   ) u_pos (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .phase_i    (phase_q),
-      .in_valid_i (pos_valid),
-      .in_tag_i   (pos_tag),
-      .in_i       (pos_in),
-      .sfu_req_o  (pos_sfu_req),
-      .sfu_rsp_i  (pos_sfu_rsp),
-      .out_valid_o(pos_out_valid),
-      .out_tag_o  (pos_out_tag),
-      .out_o      (pos_out)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .phase_i       (phase_q),
+      .in_valid_i    (pos_valid),
+      .in_tag_i      (pos_tag),
+      .in_i          (pos_in),
+      .sfu_req_o     (pos_sfu_req),
+      .sfu_rsp_i     (pos_sfu_rsp),
+      .pos_ok_valid_o(pos_ok_valid),
+      .pos_ok_tag_o  (pos_ok_tag),
+      .base_wr_o     (group_wr[GroupBase]),
+      .base_wr_tag_o (group_wr_tag[GroupBase]),
+      .base_o        (pos_base),
+      .qdir_wr_o     (group_wr[GroupQdir]),
+      .qdir_wr_tag_o (group_wr_tag[GroupQdir]),
+      .qdir_o        (pos_qdir),
+      .f_wr_o        (group_wr[GroupF]),
+      .f_wr_tag_o    (group_wr_tag[GroupF]),
+      .f_o           (pos_f),
+      .aniso_wr_o    (group_wr[GroupAniso]),
+      .aniso_wr_tag_o(group_wr_tag[GroupAniso]),
+      .aniso_o       (pos_aniso)
   );
 
   for (genvar l = 0; l < PosLanes; l++) begin : g_pos_lane
@@ -127,6 +157,10 @@ module tb_krl_geom_features #(
       .phase_i    (phase_q),
       .in_valid_i (attr_valid),
       .in_i       (attr_in),
+      .base_i     (attr_base),
+      .qdir_i     (attr_qdir),
+      .f_i        (attr_f),
+      .aniso_i    (attr_aniso),
       .sfu_req_o  (attr_sfu_req),
       .sfu_rsp_i  (attr_sfu_rsp),
       .out_valid_o(attr_out_valid),
@@ -174,8 +208,9 @@ module tb_krl_geom_features #(
     kind_e           kind;
     real             radius;
     logic [TagW-1:0] tag;
-    krl_cone_entry_t cone;
+    int unsigned     serial;
     longint unsigned cycle;
+    longint unsigned start;
   } hit_t;
 
   typedef real vec_t[3];
@@ -821,70 +856,322 @@ module tb_krl_geom_features #(
   endtask
 
   //--------------------------------------------------------------------------
+  // Cone groups against the reference
+
+  int q_checked = 0, f_checked = 0, f_left_out = 0, weight_checked = 0, weight_left_out = 0;
+  real worst_q = 0.0, worst_f = 0.0, worst_weight = 0.0;
+
+  // 2 p[twice] - p0 - p[other] in double-double
+  function automatic dd_t q_exact(krl_pos_in_t in, int twice, int other, int k);
+    dd_t q;
+    q = two_sum(2.0 * fp_to_real(in.pos[twice][k]), -fp_to_real(in.pos[0][k]));
+    return dd_add(q, dd_of(-fp_to_real(in.pos[other][k])));
+  endfunction
+
+  task automatic check_q(string name, fp32_t got, dd_t q);
+    real err;
+    err = ulp_error(got, q);
+    if (err > worst_q) worst_q = err;
+    if (got != dd_to_fp(q) && !(got[30:0] == '0 && dd_to_fp(q) == '0)) begin
+      fail($sformatf("%s %h, expected %h (%e)", name, got, dd_to_fp(q), q.hi));
+    end
+  endtask
+
+  task automatic check_qdir(hit_t h, krl_cone_qdir_t got);
+    for (int k = 0; k < 3; k++) begin
+      check_q($sformatf("q1[%0d]", k), got.q1[k], q_exact(h.pos, 1, 2, k));
+      check_q($sformatf("q2[%0d]", k), got.q2[k], q_exact(h.pos, 2, 1, k));
+    end
+    if (got.dir != h.pos.dir) fail("direction of the q/dir group");
+    q_checked++;
+  endtask
+
+  // F = w_hit / (D / 2) with D / 2 = e1.e1 + e2.e2 - e1.e2. Values near the ends of the FP32
+  // range are left out.
+  task automatic check_f(hit_t h, fp32_t got);
+    vec_t e1, e2;
+    real half_d, w_hit, f, err;
+    e1 = exact_edge(h.pos, 1);
+    e2 = exact_edge(h.pos, 2);
+    half_d = dot(e1, e1) + dot(e2, e2) - dot(e1, e2);
+    w_hit = fp_to_real(h.pos.w) + fp_to_real(h.pos.gamma) * fp_to_real(h.pos.t);
+    if (half_d == 0.0 || w_hit == 0.0) begin
+      if (got[30:0] != '0) fail($sformatf("F %h for a zero w_hit or D", got));
+      f_checked++;
+      return;
+    end
+    f = w_hit / half_d;
+    if (abs_real(f) < pow2(-100) || abs_real(f) > pow2(100)) begin
+      f_left_out++;
+      return;
+    end
+    err = abs_real(fp_to_real(got) - f) / abs_real(f);
+    if (err > worst_f) worst_f = err;
+    if (err > FTol) fail($sformatf("F %e, expected %e", fp_to_real(got), f));
+    f_checked++;
+  endtask
+
+  // B1 = (d x e2).c and B2 = (e1 x d).c, both scaled by the power of two that brings the
+  // larger FP32 weight into [1, 2). Each high and low pair must be within 2^-44 |u| |c| of it.
+  // Weights that are zero must come out as zeros, and pairs whose larger weight leaves the FP32
+  // range are left out.
+  task automatic check_weights(hit_t h, krl_cone_aniso_t got);
+    dd_vec_t e1, e2, d, u, v, c;
+    dd_t b1, b2;
+    logic [31:0] b1_fp, b2_fp;
+    int exp_max;
+    real scale, norm_c, err1, err2, tol1, tol2;
+    e1 = dd_edge(h.pos, 1);
+    e2 = dd_edge(h.pos, 2);
+    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
+    u  = dd_cross(d, e2);
+    v  = dd_cross(e1, d);
+    c  = dd_cross(e1, e2);
+    b1 = dd_dot(u, c);
+    b2 = dd_dot(v, c);
+    if (b1.hi == 0.0 && b2.hi == 0.0) begin
+      if (got != '0) fail($sformatf("%s: weights %h for zero weights", h.kind.name(), got));
+      weight_checked++;
+      return;
+    end
+    b1_fp   = dd_to_fp(b1);
+    b2_fp   = dd_to_fp(b2);
+    exp_max = b1_fp[30:23] > b2_fp[30:23] ? int'(b1_fp[30:23]) : int'(b2_fp[30:23]);
+    if (exp_max == 0 || exp_max == 255) begin
+      weight_left_out++;
+      return;
+    end
+    scale  = pow2(int'(Fp32Bias) - exp_max);
+    norm_c = 0.0;
+    for (int k = 0; k < 3; k++) norm_c += c[k].hi * c[k].hi;
+    norm_c = $sqrt(norm_c);
+    tol1 = WeightTol * $sqrt(u[0].hi * u[0].hi + u[1].hi * u[1].hi + u[2].hi * u[2].hi) * norm_c;
+    tol2 = WeightTol * $sqrt(v[0].hi * v[0].hi + v[1].hi * v[1].hi + v[2].hi * v[2].hi) * norm_c;
+    tol1 = tol1 * scale + pow2(-120);
+    tol2 = tol2 * scale + pow2(-120);
+    err1 = abs_real((fp_to_real(got.axis_b1) - b1.hi * scale) +
+                    (fp_to_real(got.axis_b1_lo) - b1.lo * scale));
+    err2 = abs_real((fp_to_real(got.axis_b2) - b2.hi * scale) +
+                    (fp_to_real(got.axis_b2_lo) - b2.lo * scale));
+    if (err1 / tol1 > worst_weight) worst_weight = err1 / tol1;
+    if (err2 / tol2 > worst_weight) worst_weight = err2 / tol2;
+    if (err1 > tol1 || err2 > tol2) begin
+      fail($sformatf(
+           "%s: weights %h+%h %h+%h, expected %e %e",
+           h.kind.name(),
+           got.axis_b1,
+           got.axis_b1_lo,
+           got.axis_b2,
+           got.axis_b2_lo,
+           (b1.hi + b1.lo) * scale,
+           (b2.hi + b2.lo) * scale
+           ));
+    end
+    weight_checked++;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Traffic
+  //
+  // The testbench stands in for the intake: it keeps the four cone tables, dispatches a hit
+  // no earlier than three cycles after its tag report (pick, then dispatch, then the first
+  // attribute cycle), sometimes much later, and presents each group only in the cycle after
+  // its read. Every table entry records the hit that wrote it, so a read of a row that this
+  // hit has not yet written fails.
+
+  typedef struct {
+    hit_t            hit;
+    group_e          group;
+    longint unsigned cycle;
+  } read_t;
 
   hit_t pos_sent[$], attr_wait[$], attr_sent[$];
+  hit_t group_due[NumGroups][$];
+  read_t reads[$];
   int unsigned sent = 0;
+  int unsigned late_starts = 0, earliest_starts = 0;
+
+  krl_cone_base_t  base_table [  2**TagW];
+  krl_cone_qdir_t  qdir_table [  2**TagW];
+  fp32_t           f_table    [  2**TagW];
+  krl_cone_aniso_t aniso_table[  2**TagW];
+  longint          owner      [NumGroups] [2**TagW];
+
+  function automatic int unsigned group_wr_cycle(group_e group);
+    case (group)
+      GroupBase: return Sched.base_wr;
+      GroupQdir: return Sched.qdir_wr;
+      GroupF: return Sched.f_wr;
+      default: return Sched.aniso_wr;
+    endcase
+  endfunction
+
+  function automatic int unsigned group_rd_cycle(group_e group);
+    case (group)
+      GroupBase: return Sched.base_rd;
+      GroupQdir: return Sched.qdir_rd;
+      GroupF: return Sched.f_rd;
+      default: return Sched.aniso_rd;
+    endcase
+  endfunction
+
+  function automatic bit group_used(group_e group);
+    case (group)
+      GroupBase: return 1'b1;
+      GroupQdir, GroupF: return EnCurv;
+      default: return EnAniso;
+    endcase
+  endfunction
+
+  task automatic clear_tables();
+    foreach (owner[g, t]) owner[g][t] = -1;
+  endtask
 
   always @(posedge clk) begin
     hit_t h;
+    read_t rd;
+    group_e group;
+    int ready[$];
     if (!rst_n) begin
       pos_valid  <= 1'b0;
       attr_valid <= 1'b0;
       pos_sent.delete();
       attr_wait.delete();
       attr_sent.delete();
+      reads.delete();
+      foreach (group_due[g]) group_due[g].delete();
+      clear_tables();
     end else begin
-      if (pos_out_valid) begin
+      // Reads of this cycle see the tables before its writes.
+      attr_base <= $bits(attr_base)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      attr_qdir <= $bits(
+          attr_qdir
+      )'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+      attr_f <= $urandom;
+      attr_aniso <= $bits(attr_aniso)'({$urandom, $urandom, $urandom, $urandom});
+      for (int i = 0; i < reads.size(); i++) begin
+        rd = reads[i];
+        if (rd.cycle != cycle) continue;
+        if (owner[rd.group][rd.hit.tag] != longint'(rd.hit.serial)) begin
+          fail($sformatf("%s read of tag %0d before its write", rd.group.name(), rd.hit.tag));
+        end
+        case (rd.group)
+          GroupBase: attr_base <= base_table[rd.hit.tag];
+          GroupQdir: attr_qdir <= qdir_table[rd.hit.tag];
+          GroupF: attr_f <= f_table[rd.hit.tag];
+          default: attr_aniso <= aniso_table[rd.hit.tag];
+        endcase
+      end
+      reads = reads.find(r) with (r.cycle > cycle);
+
+      // Tag report and table writes
+      if (pos_ok_valid) begin
         if (pos_sent.size() == 0) begin
-          fail("unexpected position result");
+          fail("unexpected tag report");
         end else begin
           h = pos_sent.pop_front();
-          if (pos_out_tag != h.tag) fail("position tag");
-          if (cycle - h.cycle != longint'(PosLatency)) fail("position latency");
-          h.cone = pos_out;
+          if (pos_ok_tag != h.tag) fail("tag report tag");
+          if (cycle - h.cycle != longint'(Sched.pos_ok)) fail("tag report cycle");
+          h.start = cycle + 3;
+          if ($urandom_range(0, 3) == 0) h.start += 2 * $urandom_range(1, 16);
           attr_wait.push_back(h);
         end
       end
+      for (int g = 0; g < NumGroups; g++) begin
+        group = group_e'(g);
+        if (!group_wr[g]) continue;
+        if (!group_used(group)) begin
+          fail($sformatf("%s written in a build without it", group.name()));
+          continue;
+        end
+        if (group_due[g].size() == 0) begin
+          fail($sformatf("unexpected %s write", group.name()));
+          continue;
+        end
+        h = group_due[g].pop_front();
+        if (group_wr_tag[g] != h.tag) fail($sformatf("%s write tag", group.name()));
+        if (cycle - h.cycle != longint'(group_wr_cycle(group))) begin
+          fail($sformatf("%s write cycle", group.name()));
+        end
+        owner[g][h.tag] = longint'(h.serial);
+        case (group)
+          GroupBase: base_table[h.tag] = pos_base;
+          GroupQdir: begin
+            qdir_table[h.tag] = pos_qdir;
+            check_qdir(h, pos_qdir);
+          end
+          GroupF: begin
+            f_table[h.tag] = pos_f;
+            check_f(h, pos_f);
+          end
+          default: begin
+            aniso_table[h.tag] = pos_aniso;
+            check_weights(h, pos_aniso);
+          end
+        endcase
+      end
+
       if (res_valid) begin
         if (attr_sent.size() == 0) begin
           fail("unexpected result");
         end else begin
           h = attr_sent.pop_front();
           if (res_tag != h.tag) fail("result tag");
-          if (cycle - h.cycle != longint'(AttrConeLatency)) fail("attribute latency");
+          if (cycle - h.start != longint'(AttrConeLatency)) fail("attribute latency");
           check_hit(h, res);
         end
       end
+
       pos_valid <= 1'b0;
       if (drive_en && phase_q && $urandom_range(0, 3) != 0) begin
         // Extra needle maps in the anisotropic builds
         if (EnAniso && $urandom_range(0, 3) == 0) h = gen_hit(Needle);
         else h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
+        // The intake scales the direction before the position phase.
+        h.pos.dir = fp32_dir_scale(h.pos.dir);
         h.tag = TagW'(sent);
+        h.serial = sent;
         sent++;
         pos_valid <= 1'b1;
         pos_in <= h.pos;
         pos_tag <= h.tag;
         h.cycle = cycle + 1;
         pos_sent.push_back(h);
+        for (int g = 0; g < NumGroups; g++) begin
+          if (group_used(group_e'(g))) group_due[g].push_back(h);
+        end
       end
+
+      // Dispatch the oldest hit that may start, so that a late one holds up no other
       attr_valid <= 1'b0;
-      if (!phase_q && attr_wait.size() != 0) begin
-        h = attr_wait.pop_front();
+      ready = attr_wait.find_first_index(w) with (w.start <= cycle + 1);
+      if (!phase_q && ready.size() != 0) begin
+        h = attr_wait[ready[0]];
+        attr_wait.delete(ready[0]);
+        if (h.start == cycle + 1) earliest_starts++;
+        else late_starts++;
+        h.start = cycle + 1;
         attr_valid <= 1'b1;
         attr_in.info <= '{
             tag: TagMaxW'(h.tag),
             secondary: h.secondary,
             status: h.status_in,
             fetch_err: 1'b0,
-            desc_err: 1'b0
+            desc_err: 1'b0,
+            gamma: h.pos.gamma
         };
-        attr_in.cone <= h.cone;
         attr_in.record <= h.rec;
         attr_in.desc <= h.desc;
-        h.cycle = cycle + 1;
         attr_sent.push_back(h);
+        for (int g = 0; g < NumGroups; g++) begin
+          if (!group_used(group_e'(g))) continue;
+          rd.hit   = h;
+          rd.group = group_e'(g);
+          rd.cycle = h.start + group_rd_cycle(group_e'(g));
+          reads.push_back(rd);
+        end
       end
     end
   end
@@ -933,7 +1220,21 @@ module tb_krl_geom_features #(
     if (EnAniso && (axis_checked == 0 || axis_straight == 0)) fail("axis not checked");
     if (EnAniso && (checked[Sliver] == 0 || checked[SliverCase] == 0)) fail("slivers not checked");
     if (EnAniso && needle_checked == 0) fail("needle maps not checked");
-    if (attr_sent.size() != 0 || pos_sent.size() != 0) fail("results missing at the end");
+    $display("  dispatch: %0d at the earliest cycle, %0d later", earliest_starts, late_starts);
+    if (EnCurv) begin
+      $display("  q/dir groups: %0d, worst q %.3f ulp; F: %0d, worst %.2e relative, %0d left out",
+               q_checked, worst_q, f_checked, worst_f, f_left_out);
+      if (q_checked == 0 || f_checked == 0) fail("curvature groups not checked");
+    end
+    if (EnAniso) begin
+      $display("  weight groups: %0d, worst %.4f of the tolerance, %0d left out", weight_checked,
+               worst_weight, weight_left_out);
+      if (weight_checked == 0) fail("weight groups not checked");
+    end
+    if (earliest_starts == 0 || late_starts == 0) fail("dispatch cycles not varied");
+    if (attr_sent.size() != 0 || pos_sent.size() != 0 || attr_wait.size() != 0) begin
+      fail("results missing at the end");
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
