@@ -131,7 +131,7 @@ in-order return. When every tag is in flight, a tag freed by the reorder
 buffer is offered for allocation in the cycle it comes back, so an even cycle
 can accept a hit with it at once. If no hit takes it, it becomes the
 pre-picked tag without a pass through the bitmap. Per tag we keep allocated,
-position done, record done, descriptor done and dispatched bits, plus the
+position reported, record done, descriptor done and dispatched bits, plus the
 error flags. A tag is ready when the first four are set and the fifth is not.
 The record-done event feeds the pick directly, because it is normally the
 last of the three, so a tag whose RLAST arrives while the dispatcher is idle
@@ -142,10 +142,11 @@ clocks. Ready warp heads go before other ready tags, and we sort them into two
 classes. A tag whose descriptor resolve comes in the same cycle as its last
 other event, or after it, is in the fill class, because one fill can resolve
 many waiting tags at once. Every other ready head is a prompt head. A prompt
-head is made ready by an RLAST or a position result, or becomes a head when a
+head is made ready by an RLAST or a position report, or becomes a head when a
 retire promotes it, so at most three appear in a cycle. A hit whose descriptor
 hits at lookup is always a prompt head, because the cache answers three cycles
-after acceptance and the position phase takes at least 26. So is a hit that
+after acceptance and the position report comes six cycles after it at the
+earliest. So is a hit that
 fails screening and needs no lookup. Each odd cycle picks the first of these
 that exists:
 
@@ -169,7 +170,7 @@ Each cycle the two new prompt heads with the lowest and highest tag enter the
 queue, and the pick takes the queue's front. When the queue is empty the pick
 takes the lowest new prompt head directly, so an idle dispatcher loses no cycle
 to the queue. Three new prompt heads appear together only when an RLAST, a
-position result and a promotion meet in one cycle. The middle one then waits a
+position report and a promotion meet in one cycle. The middle one then waits a
 cycle, and a newer head with a lower or higher tag can enter ahead of it. For
 example, if tags 3, 9 and 14 become prompt heads together, 3 and 14 enter
 first, and if tag 1 becomes one in the next cycle, 1 and 9 enter then, in that
@@ -189,9 +190,96 @@ formal proof reaches the fill bound and gives a tighter one for prompt heads.
    "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
    "Fill head", "10T", "1,280"
 
-At dispatch the cone table row, the record and the descriptor are read from
+At dispatch the record, the descriptor and the dispatch info are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd
-cycle, which is when the attribute phase takes them.
+cycle, which is when the attribute phase takes them. The position phase's
+results come later still, each group at its own cycle.
+
+Cone tables and the hit schedule
+================================
+
+The position phase does not hand over one finished row. It writes its results
+in up to four groups, each into its own table at a fixed cycle, and the
+attribute phase reads each group at a fixed cycle after dispatch, shortly
+before it needs it. A tag waits for the position report rather than for the end
+of the position phase. The report comes as soon as every later write of the hit
+is sure to land before the matching read, so with a short attribute read the
+two phases overlap instead of running one after the other.
+
+We count position cycles from the cycle in which ``krl_geom_pos`` takes the
+hit, two cycles after acceptance, and attribute cycles from the cycle in which
+``krl_geom_attr`` takes it, one cycle after dispatch. Read data is there one
+cycle after the read. ``krl_schedule`` in ``krl_pkg`` holds the cycles of each
+build, and the position phase, the intake and the attribute phase all take
+them from there.
+
+.. list-table:: Cone groups
+   :header-rows: 1
+   :widths: 16 36 20 28
+
+   * - Group
+     - Fields
+     - Written in position cycle
+     - Read in attribute cycle
+   * - Base
+     - w_hit, the four logarithms and three zero flags
+     - 26
+     - 16, or 24 with the curvature term
+   * - q/dir
+     - q1, q2 and the scaled direction
+     - 8
+     - 2
+   * - F
+     - 2·w_hit/D
+     - 21
+     - 15
+   * - Axis
+     - B1 and B2 as high and low parts
+     - 16
+     - 2, or 10 with the curvature term
+
+A reported tag is picked in the next cycle at the earliest and dispatched in
+the one after, so attribute cycle j comes no earlier than position cycle
+pos_ok + 3 + j. A group written in position cycle w and read in attribute cycle
+r is therefore safe when pos_ok + 3 + r > w. The report cycle is the smallest
+that meets this for every group of the build, and ``sched_write_first`` checks
+the rule at elaboration.
+
+.. list-table:: Position report
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Build
+     - pos_ok (position cycle)
+     - Groups that set it
+   * - Minimal, and the gate alone
+     - 8
+     - Base
+   * - Anisotropic footprint without the curvature term
+     - 12
+     - Axis
+   * - Curvature term, with or without the footprint
+     - 4
+     - q/dir, F and axis
+
+For example, a hit of the default build accepted in cycle A is reported in
+A + 6. If its record and descriptor are already in, it is picked in A + 7,
+dispatched in A + 8 and enters the attribute phase in A + 9. Its F is written
+in A + 23 and read in A + 24.
+
+The RAM wrapper returns the old row for a read in the cycle of a write to it,
+and holds read data only until the next read, so the attribute phase takes each
+group in the cycle its data arrives. The q/dir and F groups share one table with
+a lane mask. Every q/dir write falls on an even cycle and every F write on an
+odd one, and the same holds for their reads the other way round, so the table
+sees at most one write and one read per cycle. γ does not pass through the
+position phase. It goes into the dispatch info table with the secondary flag
+and the screening status at acceptance.
+
+A reset clears the position reports, the line of dispatched tags that drives
+the reads and every valid bit, so no write or read of a hit in flight survives
+it. The tables need no reset, because a row is always written before it is
+read.
 
 Attribute fetch
 ===============
@@ -232,7 +320,7 @@ Geometry and the special-function unit
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums a
-parameter number of signed FP32 products (2 to 11 in this design, in ten
+parameter number of signed FP32 products (2 to 9 in this design, in ten
 parameter sets) with a single rounding, six cycles after its operands. It
 holds no logic of its own and wires one ``krl_fp_sop_term`` per product into
 one ``krl_fp_sop_sum``:
@@ -300,18 +388,18 @@ the whole band, next to the leading-zero count. With a single lost product
 there is no band, and the sums 0 and −u give zero by the rounding rule
 alone.
 
-We split the operator this way because the sets of 8 to 11 terms are too
+We split the operator this way because the sets of 8 and 9 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The
 cross product components use all four partial products of the high and low
 edges, which is what keeps thin triangles accurate. A single product is rounded by
 ``krl_fp_mul``, which gives the same result as a one-term sum without the
-window, and a sum whose factors b are all powers of two (q1 and q2 below) is
-built with no multipliers. A hit enters each phase at most every two clocks,
+window and can return it after three to six cycles. A sum whose factors b are
+all powers of two (q1 and q2 below) is built with no multipliers. A hit enters each phase at most every two clocks,
 so each operator serves two operations of a hit, selected by the phase bit.
 
-In the minimal build the position phase takes 26 cycles and the attribute
-phase 17. The curvature term makes them 32 and 25, and the anisotropic
-footprint alone makes the position phase 30. The SFU lanes answer exactly five
+The position phase takes 26 cycles in every build. The attribute phase hands a
+hit to the cone update 17 cycles after it takes it, or 25 with the curvature
+term, and γ_out and the axis follow two cycles later. The SFU lanes answer exactly five
 cycles after a request. log2 splits the operand into its exponent and mantissa
 and evaluates a quadratic piece of log2(1 + x) from a table of coefficients,
 with 64 pieces per function (and two sets for rsqrt, by exponent parity).
@@ -325,33 +413,42 @@ Curvature and the major axis
 ============================
 
 Everything that needs only the request runs in the position phase. For the
-curvature term it forms q1 = 2·e1 − e2 and q2 = 2·e2 − e1 from the exact
-edges, the reciprocal of D = \|e1\|² + \|e2\|² + \|e2 − e1\|² on the third position
-lane, and folds F = 2·w_hit/D into q1 and q2, so the attribute phase only has
-to form the normals' dot products and add the result to γ. The attribute
-phase decodes the three octahedral normals to exact integer vectors, takes
-their reciprocal square roots from the SFU and refines each with one Newton
-step. The sum (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2 is formed from the exact
-differences of the integer normals, so equal encodings give exactly zero and
-nearly equal ones stay accurate. The sign of Σ n̂_k·d is known two cycles
-before that sum starts, so it sets the signs of the terms and one sum gives γ
-plus or minus the term directly, with no negation afterwards.
+curvature term it forms q1 = 2·p1 − p0 − p2 and q2 = 2·p2 − p0 − p1 straight
+from the positions, each rounded once. They equal 2·e1 − e2 and 2·e2 − e1 of
+the exact edges and are written eight cycles in. The reciprocal of
+D = \|e1\|² + \|e2\|² + \|e2 − e1\|² comes from the third position lane, and a
+three-cycle multiply gives F = 2·w_hit/D in position cycle 21. F is the last
+operand to arrive, so the attribute phase does not fold it into q1 and q2 but
+applies it as one factor of its last sum.
+
+The attribute phase decodes the three octahedral normals to exact integer
+vectors, takes their reciprocal square roots from the SFU and refines each
+with one Newton step. The sum (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2 is formed from the
+exact differences of the integer normals, so equal encodings give exactly zero
+and nearly equal ones stay accurate. The last sum adds γ, F times that sum and
+F times the Newton corrections. The sign of Σ n̂_k·d sets the signs of its
+terms, so it gives γ plus or minus the term directly, with no negation
+afterwards.
 
 For the major axis the position phase computes B1 = (d × e2)·c and
 B2 = (e1 × d)·c, the triple-product form of the barycentric weights. The Gram
 form (d·e1)(e2·e2) − (d·e2)(e1·e2) cancels badly on thin triangles, and even
 the triple products need both factors carried as high and low FP32 pairs,
 because a thin world triangle with an ordinary UV map magnifies any error
-across the triangle by one over the sine of its angle. A nearly singular UV
-map magnifies the error of the weights themselves, so we keep each weight as
-the rounded sum and a low part, the exact remainder rounded once. For example,
-a map with u0 near −5·10^7 and the other coordinates near 10^-4 would turn the
-axis by 0.09 if the weights were rounded to FP32 alone. Both
-parts of both weights are scaled by the same power of two, so that the larger
-high part lies in [1, 2), and all four go into the cone table. The attribute
-phase forms each image component as u1·B1 + u2·B2 − u0·B1 − u0·B2 from the
-record's UV values and both parts of the weights, eight products with one
-rounding, and normalizes the result with one reciprocal square root.
+across the triangle by one over the sine of its angle. So u = d × (p2 − p0),
+v = (p1 − p0) × d and c = p0 × p1 + p1 × p2 + p2 × p0 are each formed from the
+positions as one sum of products with its low part. They start as the hit
+arrives, and the weights are written in position cycle 16. The λ path keeps
+its own c from the exact edges. A nearly singular UV map magnifies the error of
+the weights themselves, so we keep each weight as the rounded sum and a low
+part, the exact remainder rounded once. For example, a map with u0 near
+−5·10^7 and the other coordinates near 10^-4 would turn the axis by 0.09 if
+the weights were rounded to FP32 alone. Both parts of both weights are scaled
+by the same power of two, so that the larger high part lies in [1, 2), and all
+four go into the axis table. The attribute phase forms each image component as
+u1·B1 + u2·B2 − u0·B1 − u0·B2 from the record's UV values and both parts of
+the weights, eight products with one rounding, and normalizes the result with
+one reciprocal square root.
 
 Cone update and reorder buffer
 ==============================
@@ -398,13 +495,14 @@ with a write mask, so APB writes one level at a time.
 RAMs
 ====
 
-A per-tag row holds only what the build uses. The cone table row is a base
-group of 183 bits, plus 288 bits of curvature operands and 128 bits of
-major-axis weights in builds with those features. The reorder-buffer row is 82
-bits, plus 46 bits of minor level and major axis in builds with the
-anisotropic footprint. ``krl_pkg`` packs the groups of a build into the row and
-unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
-64-bit macro columns, so the macro count follows the width.
+Each cone group has its own table of 128 rows, and a build has only the tables
+of its features. The base group is 151 bits wide, the q/dir and F groups share
+a 320-bit table with a lane mask (288 and 32 bits), and the axis group is 128
+bits. The reorder-buffer row is 82 bits, plus 46 bits of minor level and major
+axis in builds with the anisotropic footprint. ``krl_pkg`` packs the groups of
+a build into that row and unpacks them, leaving the missing fields zero. The
+RAM wrapper tiles a row in 64-bit macro columns, so the macro count follows the
+width.
 
 .. list-table::
    :header-rows: 1
@@ -414,10 +512,14 @@ unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
      - Default build
      - Minimal build
      - Form
-   * - Cone table
-     - 128 x 599
-     - 128 x 183
-     - 10 and 3 register-file macros
+   * - Cone tables
+     - 128 x 151, 128 x 320 and 128 x 128
+     - 128 x 151
+     - 3, 5 and 2 register-file macros (3 in the minimal build)
+   * - Dispatch info (secondary flag, status and γ)
+     - 128 x 37
+     - 128 x 37
+     - One register-file macro
    * - Record buffer
      - 128 x 256 and 128 x 32
      - 128 x 192
@@ -438,7 +540,7 @@ unpacks them, leaving the missing fields zero. The RAM wrapper tiles a row in
      - 64 x 32
      - 64 x 32
      - Flops
-   * - Per-tag secondary flag and status, and lane
-     - 128 x 5 each
-     - 128 x 5 each
+   * - Per-tag lane
+     - 128 x 5
+     - 128 x 5
      - Flops

@@ -137,9 +137,10 @@ from a reading of the RTL.
      - A flat mirror far from the origin gets a false curvature when q_k is
        formed from positions in FP32 (p0 = (1000, 0, 0) gives \|κ\| ≈ 0.12).
      - medium
-     - q1 = 2·e1 − e2 and q2 = 2·e2 − e1 come from the exact edges and the
-       numerator is formed as (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2, so equal normals
-       give exactly zero.
+     - q1 = 2·p1 − p0 − p2 and q2 = 2·p2 − p0 − p1 are each one exact sum of
+       the positions rounded once, which equals 2·e1 − e2 and 2·e2 − e1 of
+       the exact edges, and the numerator is formed as
+       (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2, so equal normals give exactly zero.
      - Top-level test ``cone_flat`` (this mirror from both sides, γ_out = γ
        bit for bit) and the geometry unit test.
    * - 16
@@ -175,9 +176,10 @@ from a reading of the RTL.
        curvature term or the anisotropic footprint stored constant-zero
        columns in register-file macros.
      - low
-     - The cone table, record buffer and result rows hold only the field
-       groups of the build's features. The minimal build places 9 register
-       files instead of 16.
+     - Each cone group has its own table, present only in the builds that use
+       it, and the record buffer and result rows hold only the field groups
+       of the build's features. The minimal build places 10 register files
+       instead of 16.
      - Lint and elaboration of all eight builds, and every top-level test of
        the minimal build.
 
