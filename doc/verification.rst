@@ -490,14 +490,22 @@ Unit testbenches
        lookup may see, and an error status only from a failed fill.
    * - ``geom``
      - The FP32 operators against float64. The exact difference and the
-       multiply must match bit for bit, and the sums of products must be
-       correctly rounded, or within 1 ulp where the exponents spread past the
-       window. Both phases run on random, thin and grazing triangles at their
-       fixed latencies, with the cross product within 1 ulp, the dot products
-       within 1/2 ulp of the rounded cross product, the log2 terms within a
-       bound, and a reset under traffic. A second testbench runs the curvature
-       term and the major axis through both phases and the cone update with
-       the real SFU lanes, in all four combinations of the two switches.
+       multiply (at three and at six cycles) must match bit for bit, and the
+       sums of products must be correctly rounded, or within 1 ulp where the
+       exponents spread past the window. Both phases run on random, thin and
+       grazing triangles at their fixed latencies, with the cross product
+       within 1 ulp, the dot products within 1/2 ulp of the rounded cross
+       product, the log2 terms within a bound, the position report and the
+       base write at their cycles, and a reset under traffic. A second
+       testbench runs the curvature term and the major axis through both
+       phases and the cone update with the real SFU lanes, in all four
+       combinations of the two switches. It keeps the cone tables itself,
+       dispatches each hit at the first cycle its position report allows or
+       up to 32 cycles later, presents each group only in the cycle after its
+       read, and fails a read of a row that the hit has not yet written.
+       q1, q2 and the direction must match a double-double value bit for bit,
+       F must be within 2^-16 of it, and each weight pair within
+       2^-44·\|u\|·\|c\| after the common scale.
        ``γ_out`` must meet the top-level bound, κ must have the right sign on
        spheres hit from outside and inside, and the axis must be within 2^-10
        on slivers, ordinary triangles and needle UV maps (one coordinate 2^16
