@@ -1,11 +1,13 @@
 // Ready-tag pick for dispatch
 //
 // On odd cycles we pick one ready tag and register it, and issue it on the
-// following even cycle. Ready warp heads go first, and among them the heads that
-// a descriptor fill made ready (fill heads) wait behind the others, which go
-// oldest first through a queue that takes up to two new heads a cycle. Fill
-// heads go round-robin, and one gets the pick after FillShare picks of other
-// heads in a row. With no ready head we take any ready tag from a rotating pointer.
+// following even cycle. A warp head whose position result came last, in the
+// cycle before the pick, goes first, because it has the least slack of any
+// hit. Other ready heads go oldest first through a queue that takes up to two
+// new heads a cycle, and the heads that a descriptor fill made ready (fill
+// heads) wait behind them, round-robin, with one pick after FillShare picks of
+// other heads in a row. With no ready head we take any ready tag from a
+// rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
@@ -21,6 +23,8 @@ module krl_dispatch #(
     input  logic [NumTags-1:0] ready_i,
     input  logic [NumTags-1:0] head_i,
     input  logic [NumTags-1:0] fill_i,
+    input  logic               prompt_valid_i,
+    input  logic [   TagW-1:0] prompt_tag_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o
 );
@@ -29,6 +33,8 @@ module krl_dispatch #(
 
   logic [NumTags-1:0] head_ready;
   logic [NumTags-1:0] fill_heads;
+  logic               prompt_head;
+  logic [NumTags-1:0] prompt_vec;
   logic [NumTags-1:0] seen_q;
   logic [NumTags-1:0] new_heads;
   logic               first_found;
@@ -45,6 +51,8 @@ module krl_dispatch #(
   logic               queue_empty;
 
   logic               pick_phase;
+  logic               pick_prompt;
+  logic               pick_rest;
   logic               pick_queue;
   logic               pick_new;
   logic               pick_any;
@@ -69,12 +77,23 @@ module krl_dispatch #(
   logic               pick_valid_q;
   logic [   TagW-1:0] pick_tag_q;
 
+  // Prompt head
+  // The intake names at most one tag a cycle, and only in the cycle after its
+  // position result. Outside a pick cycle the tag is left to the new heads.
+  assign prompt_head = phase_i && prompt_valid_i && head_i[prompt_tag_i] && ready_i[prompt_tag_i]
+      && !fill_i[prompt_tag_i] && !seen_q[prompt_tag_i];
+
+  always_comb begin
+    prompt_vec = '0;
+    prompt_vec[prompt_tag_i] = prompt_head;
+  end
+
   // New ready heads outside the fill class
   // A tag counts as seen once it is queued or picked, and stays seen while it
   // is ready. A ready tag only stops being ready when it is dispatched.
   assign head_ready = ready_i & head_i;
   assign fill_heads = head_ready & fill_i;
-  assign new_heads  = head_ready & ~fill_i & ~seen_q;
+  assign new_heads  = head_ready & ~fill_i & ~seen_q & ~prompt_vec;
 
   krl_lowest_set #(
       .Width(NumTags)
@@ -117,18 +136,23 @@ module krl_dispatch #(
   // Pick on odd cycles, issue on even ones
   // A fill pick counts as a rotating pick, so pick_any covers both pointers.
   assign pick_phase  = phase_i;
+  assign pick_prompt = prompt_head;
+  assign pick_rest   = pick_phase && !pick_prompt;
   assign queue_empty = count_q == '0;
   assign fill_due    = share_q == ShareW'(FillShare);
-  assign pick_fill   = pick_phase && fill_found && (fill_due || (queue_empty && !first_found));
-  assign pick_queue  = pick_phase && !queue_empty && !pick_fill;
-  assign pick_new    = pick_phase && queue_empty && first_found && !pick_fill;
-  assign pick_any    = pick_fill || (pick_phase && queue_empty && !first_found && any_found);
+  assign pick_fill   = pick_rest && fill_found && (fill_due || (queue_empty && !first_found));
+  assign pick_queue  = pick_rest && !queue_empty && !pick_fill;
+  assign pick_new    = pick_rest && queue_empty && first_found && !pick_fill;
+  assign pick_any    = pick_fill || (pick_rest && queue_empty && !first_found && any_found);
   assign pop         = pick_queue;
 
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
     pick_tag_d   = pick_fill ? fill_tag : any_tag;
-    if (pick_queue) begin
+    if (pick_prompt) begin
+      pick_valid_d = 1'b1;
+      pick_tag_d   = prompt_tag_i;
+    end else if (pick_queue) begin
       pick_tag_d = queue_q[read_slot_q];
     end else if (pick_new) begin
       pick_tag_d = first_tag;
@@ -185,7 +209,8 @@ module krl_dispatch #(
 
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
-  // arrives after a quiet spell never gets ahead of a waiting head at once.
+  // arrives after a quiet spell never gets ahead of a waiting head at once. A
+  // prompt pick leaves the count alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
@@ -222,6 +247,7 @@ module krl_dispatch #(
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] passed_q;
   logic [NumTags-1:0] older_heads;
+  logic               prompt_pick_q;
 
   always_comb begin
     disp_vec = '0;
@@ -231,13 +257,15 @@ module krl_dispatch #(
   // Queue contents, and heads that newer heads may have overtaken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_ready_q <= '0;
-      disp_vec_q   <= '0;
-      queued_q     <= '0;
-      passed_q     <= '0;
+      head_ready_q  <= '0;
+      disp_vec_q    <= '0;
+      queued_q      <= '0;
+      passed_q      <= '0;
+      prompt_pick_q <= 1'b0;
     end else begin
-      head_ready_q <= head_ready;
-      disp_vec_q   <= disp_vec;
+      head_ready_q  <= head_ready;
+      disp_vec_q    <= disp_vec;
+      prompt_pick_q <= pick_prompt;
       if (pop) begin
         queued_q[queue_q[read_slot_q]] <= 1'b0;
       end
@@ -279,7 +307,11 @@ module krl_dispatch #(
     pick_fill && (!queue_empty || first_found) |-> fill_due);
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_phase && fill_found && fill_due |-> pick_fill);
+    pick_rest && fill_found && fill_due |-> pick_fill);
+  prompt_pick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_phase && prompt_valid_i && head_ready[prompt_tag_i] && !fill_i[prompt_tag_i]
+      && !head_ready_q[prompt_tag_i] |-> pick_valid_d && pick_tag_d == prompt_tag_i);
   queue_front_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !queue_empty |-> queued_q[queue_q[read_slot_q]]);
@@ -293,7 +325,9 @@ module krl_dispatch #(
   // fill pick per FillShare head picks. A fill head can see every other tag
   // picked ahead of it, each after at most FillShare other picks. The formal
   // harness proves the fill bound, and a tighter one for other heads, at its
-  // small sizes.
+  // small sizes. The two cycles of a prompt pick are not counted, because a
+  // steady stream of prompt heads holds every other tag for as long as it
+  // lasts.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
   localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
@@ -307,7 +341,7 @@ module krl_dispatch #(
         wait_q[t] <= '0;
       end else if (!head_ready[t] || disp_vec[t]) begin
         wait_q[t] <= '0;
-      end else if (32'(wait_q[t]) <= FillWaitMax) begin
+      end else if (!pick_prompt && !prompt_pick_q && 32'(wait_q[t]) <= FillWaitMax) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end
     end

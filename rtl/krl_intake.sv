@@ -3,9 +3,10 @@
 // We accept at most one hit per even cycle, screen its FP32 fields, give it a
 // tag and send the descriptor lookup and the attribute read in the accept
 // cycle. The warp-list append follows a cycle later and the position phase
-// starts two cycles later. A tag dispatches once its position phase, record and
-// descriptor are all in, and dispatch reads the cone table row for the
-// attribute phase.
+// starts two cycles later. A tag dispatches once its position phase has passed
+// the build's threshold and its record and descriptor are in. The position
+// results arrive in groups, each in its own table, and each group is read at a
+// fixed cycle of the attribute phase, never before it was written.
 module krl_intake
   import krl_pkg::*;
 #(
@@ -43,12 +44,25 @@ module krl_intake
     input  logic [NumTags-1:0] desc_error_i,
 
     // Position phase
-    output logic                       pos_valid_o,
-    output logic            [TagW-1:0] pos_tag_o,
-    output krl_pos_in_t                pos_o,
-    input  logic                       pos_done_valid_i,
-    input  logic            [TagW-1:0] pos_done_tag_i,
-    input  krl_cone_entry_t            pos_done_i,
+    output logic                   pos_valid_o,
+    output logic        [TagW-1:0] pos_tag_o,
+    output krl_pos_in_t            pos_o,
+    input  logic                   pos_ok_valid_i,
+    input  logic        [TagW-1:0] pos_ok_tag_i,
+
+    // Cone table groups from the position phase
+    input logic                       base_wr_i,
+    input logic            [TagW-1:0] base_wr_tag_i,
+    input krl_cone_base_t             base_i,
+    input logic                       qdir_wr_i,
+    input logic            [TagW-1:0] qdir_wr_tag_i,
+    input krl_cone_qdir_t             qdir_i,
+    input logic                       f_wr_i,
+    input logic            [TagW-1:0] f_wr_tag_i,
+    input fp32_t                      f_i,
+    input logic                       aniso_wr_i,
+    input logic            [TagW-1:0] aniso_wr_tag_i,
+    input krl_cone_aniso_t            aniso_i,
 
     // Warp lists
     output logic               append_valid_o,
@@ -60,20 +74,53 @@ module krl_intake
     input  logic [   TagW-1:0] free_tag_i,
 
     // Dispatch
-    output logic                       disp_valid_o,
-    output logic            [TagW-1:0] disp_tag_o,
-    output logic                       disp_info_valid_o,
-    output krl_disp_info_t             disp_info_o,
-    output krl_cone_entry_t            disp_cone_o
+    output logic                      disp_valid_o,
+    output logic           [TagW-1:0] disp_tag_o,
+    output logic                      disp_info_valid_o,
+    output krl_disp_info_t            disp_info_o,
+
+    // Cone table groups to the attribute phase, each in the cycle after its read
+    output krl_cone_base_t  base_o,
+    output krl_cone_qdir_t  qdir_o,
+    output fp32_t           f_o,
+    output krl_cone_aniso_t aniso_o
 );
 
   typedef struct packed {
     logic        secondary;
     krl_status_e status;
+    fp32_t       gamma;
   } tag_info_t;
 
-  localparam int unsigned ConeW = cone_row_w(Cfg);
+  typedef struct packed {
+    fp32_t          f;
+    krl_cone_qdir_t qdir;
+  } curv_row_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [TagW-1:0] tag;
+  } line_entry_t;
+
   localparam int unsigned InfoW = $bits(tag_info_t);
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
+
+  // The curvature table has one write lane per FP32 field, so q/dir and F
+  // are written in different cycles.
+  localparam int unsigned CurvW = $bits(curv_row_t);
+  localparam int unsigned CurvLanes = CurvW / Fp32W;
+  localparam int unsigned FLanes = ConeFW / Fp32W;
+  localparam int unsigned QdirLanes = CurvLanes - FLanes;
+
+  // Dispatched-tag line, loaded in attribute cycle 0
+  function automatic int unsigned max_of(int unsigned a, int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  localparam int unsigned LastRead = max_of(
+      max_of(Sched.base_rd, Sched.aniso_rd), max_of(Sched.qdir_rd, Sched.f_rd)
+  );
+  localparam int unsigned LineLast = slot_for(0, LastRead);
 
   logic                      tag_avail;
   logic        [   TagW-1:0] new_tag;
@@ -100,7 +147,7 @@ module krl_intake
   logic        [NumTags-1:0] error_alloc_vec;
 
   logic        [NumTags-1:0] allocated_q;
-  logic        [NumTags-1:0] pos_done_q;
+  logic        [NumTags-1:0] pos_ok_q;
   logic        [NumTags-1:0] rec_done_q;
   logic        [NumTags-1:0] desc_done_q;
   logic        [NumTags-1:0] dispatched_q;
@@ -109,7 +156,9 @@ module krl_intake
   logic        [NumTags-1:0] fill_released_q;
   logic        [NumTags-1:0] ready;
 
-  logic        [  ConeW-1:0] cone_rd;
+  logic                      prompt_valid_q;
+  logic        [   TagW-1:0] prompt_tag_q;
+  fp32_t       [        2:0] dir_scaled_q;
   tag_info_t                 info_wr;
   tag_info_t                 info_rd;
   logic                      disp_info_valid_q;
@@ -196,6 +245,14 @@ module krl_intake
     end
   end
 
+  // The direction is scaled in the cycle after accept, so that the position
+  // phase can use it in its first cycle.
+  always_ff @(posedge clk_i) begin
+    if (append_valid_q) begin
+      dir_scaled_q <= fp32_dir_scale(pos_q.dir);
+    end
+  end
+
   assign append_valid_o = append_valid_q;
   assign append_tag_o   = accept_tag_q;
   assign append_warp_o  = warp_q;
@@ -203,7 +260,11 @@ module krl_intake
 
   assign pos_valid_o    = pos_valid_q && !phase_i;
   assign pos_tag_o      = accept_tag_q;
-  assign pos_o          = pos_q;
+
+  always_comb begin
+    pos_o     = pos_q;
+    pos_o.dir = dir_scaled_q;
+  end
 
   // Per-tag events
   always_comb begin
@@ -214,7 +275,7 @@ module krl_intake
     free_vec                  = '0;
     alloc_vec[new_tag]        = accept;
     attr_vec[attr_done_tag_i] = attr_done_valid_i;
-    pos_vec[pos_done_tag_i]   = pos_done_valid_i;
+    pos_vec[pos_ok_tag_i]     = pos_ok_valid_i;
     disp_vec[disp_tag_o]      = disp_valid_o;
     free_vec[free_tag_i]      = free_valid_i;
   end
@@ -228,7 +289,7 @@ module krl_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       allocated_q  <= '0;
-      pos_done_q   <= '0;
+      pos_ok_q     <= '0;
       rec_done_q   <= '0;
       desc_done_q  <= '0;
       dispatched_q <= '0;
@@ -236,7 +297,7 @@ module krl_intake
       desc_err_q   <= '0;
     end else begin
       allocated_q  <= (allocated_q & ~free_vec) | alloc_vec;
-      pos_done_q   <= (pos_done_q & ~clear_vec) | pos_vec;
+      pos_ok_q     <= (pos_ok_q & ~clear_vec) | pos_vec;
       rec_done_q   <= (rec_done_q & ~clear_vec) | attr_vec | error_alloc_vec;
       desc_done_q  <= (desc_done_q & ~clear_vec) | desc_resolved_i | error_alloc_vec;
       dispatched_q <= (dispatched_q & ~clear_vec) | disp_vec;
@@ -248,7 +309,20 @@ module krl_intake
   // Ready rule
   // The record event feeds the pick directly. It is normally the last of the
   // three, and taking it here saves a cycle from RLAST to dispatch.
-  assign ready = allocated_q & pos_done_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
+  assign ready = allocated_q & pos_ok_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
+
+  // Prompt tag, named to the pick in the cycle after its position threshold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_valid_q <= 1'b0;
+      prompt_tag_q   <= '0;
+    end else begin
+      prompt_valid_q <= pos_ok_valid_i;
+      if (pos_ok_valid_i) begin
+        prompt_tag_q <= pos_ok_tag_i;
+      end
+    end
+  end
 
   // Fill class
   // A descriptor resolve that comes with or after the position result and the
@@ -258,7 +332,7 @@ module krl_intake
       fill_released_q <= '0;
     end else begin
       fill_released_q <= (fill_released_q & ~clear_vec)
-          | (desc_resolved_i & (pos_done_q | pos_vec) & (rec_done_q | attr_vec));
+          | (desc_resolved_i & (pos_ok_q | pos_vec) & (rec_done_q | attr_vec));
     end
   end
 
@@ -267,40 +341,22 @@ module krl_intake
       .NumTags (NumTags),
       .MaxHeads((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags)
   ) u_dispatch (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .phase_i     (phase_i),
-      .ready_i     (ready),
-      .head_i      (warp_head_i),
-      .fill_i      (fill_released_q),
-      .disp_valid_o(disp_valid_o),
-      .disp_tag_o  (disp_tag_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .ready_i       (ready),
+      .head_i        (warp_head_i),
+      .fill_i        (fill_released_q),
+      .prompt_valid_i(prompt_valid_q),
+      .prompt_tag_i  (prompt_tag_q),
+      .disp_valid_o  (disp_valid_o),
+      .disp_tag_o    (disp_tag_o)
   );
 
-  // Cone table, holding the fields of this build only
-  if (ConeRowMaxW != $bits(krl_cone_entry_t)) begin : gen_bad_cone_row
-    $error("krl_intake: the cone table field groups do not cover the cone entry");
-  end
-
-  krl_ram_1r1w #(
-      .Depth(NumTags),
-      .Width(ConeW)
-  ) u_cone_table (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .wr_en_i  (pos_done_valid_i),
-      .wr_addr_i(pos_done_tag_i),
-      .wr_data_i(ConeW'(cone_row_pack(Cfg, pos_done_i))),
-      .rd_en_i  (disp_valid_o),
-      .rd_addr_i(disp_tag_o),
-      .rd_data_o(cone_rd)
-  );
-
-  assign disp_cone_o = cone_row_unpack(Cfg, ConeRowMaxW'(cone_rd));
-
-  // Secondary flag and screening status, written at accept
+  // Secondary flag, screening status and cone spread, written at accept
   assign info_wr.secondary = hit_req_i.secondary;
   assign info_wr.status = screen_status;
+  assign info_wr.gamma = flushed_pos.gamma;
 
   krl_ram_1r1w #(
       .Depth(NumTags),
@@ -339,6 +395,143 @@ module krl_intake
   assign disp_info_o.status    = info_rd.status;
   assign disp_info_o.fetch_err = disp_fetch_err_q;
   assign disp_info_o.desc_err  = disp_desc_err_q;
+  assign disp_info_o.gamma     = info_rd.gamma;
+
+  // Schedule checks
+  if (!sched_write_first(Cfg)) begin : gen_bad_read_order
+    $error("krl_intake: a cone table group is read before the position phase writes it");
+  end
+  if (Sched.pos_ok % 2 != 0 || Sched.base_rd == 0 || (Cfg.en_curvature && Sched.qdir_rd == 0)
+      || (Cfg.en_aniso && Sched.aniso_rd == 0)) begin : gen_bad_sched
+    $error("krl_intake: the threshold must fall on an even position cycle and no read at cycle 0");
+  end
+  if (Cfg.en_curvature && ((Sched.qdir_rd + Sched.f_rd) % 2 == 0
+      || (Sched.qdir_wr + Sched.f_wr) % 2 == 0)) begin : gen_bad_curv_sched
+    $error("krl_intake: q/dir and F must be written and read on opposite phases");
+  end
+
+  // Dispatched-tag line
+  // It shifts on odd cycles and loads in attribute cycle 0, so slot m holds
+  // attribute cycles 1 + 2m and 2 + 2m.
+  line_entry_t [LineLast:0] line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+    end else if (phase_i) begin
+      line_q <= {line_q[LineLast-1:0], line_entry_t'{valid: disp_info_valid_q, tag: disp_tag_q}};
+    end
+  end
+
+  // Read slots and phases
+  // Attribute cycle 0 is an odd cycle, so an even read cycle has phase 1.
+  localparam int unsigned BaseSlot = slot_for(0, Sched.base_rd);
+  localparam int unsigned QdirSlot = slot_for(0, Sched.qdir_rd);
+  localparam int unsigned FSlot = slot_for(0, Sched.f_rd);
+  localparam int unsigned AnisoSlot = slot_for(0, Sched.aniso_rd);
+  localparam bit BasePhase = Sched.base_rd % 2 == 0;
+  localparam bit QdirPhase = Sched.qdir_rd % 2 == 0;
+  localparam bit FPhase = Sched.f_rd % 2 == 0;
+  localparam bit AnisoPhase = Sched.aniso_rd % 2 == 0;
+
+  logic            base_rd_en;
+  logic [TagW-1:0] base_rd_tag;
+
+  assign base_rd_en  = line_q[BaseSlot].valid && phase_i == BasePhase;
+  assign base_rd_tag = line_q[BaseSlot].tag;
+
+  // Base group
+  krl_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(ConeBaseW)
+  ) u_base_table (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (base_wr_i),
+      .wr_addr_i(base_wr_tag_i),
+      .wr_data_i(base_i),
+      .rd_en_i  (base_rd_en),
+      .rd_addr_i(base_rd_tag),
+      .rd_data_o(base_o)
+  );
+
+  // Curvature group, q/dir and F in one table with a lane mask
+  logic            qdir_rd_en;
+  logic [TagW-1:0] qdir_rd_tag;
+  logic            f_rd_en;
+  logic [TagW-1:0] f_rd_tag;
+
+  if (Cfg.en_curvature) begin : gen_curv
+    curv_row_t curv_wr;
+    curv_row_t curv_rd;
+
+    assign qdir_rd_en   = line_q[QdirSlot].valid && phase_i == QdirPhase;
+    assign qdir_rd_tag  = line_q[QdirSlot].tag;
+    assign f_rd_en      = line_q[FSlot].valid && phase_i == FPhase;
+    assign f_rd_tag     = line_q[FSlot].tag;
+
+    assign curv_wr.f    = f_i;
+    assign curv_wr.qdir = qdir_i;
+
+    krl_ram_1r1w_mask #(
+        .Depth(NumTags),
+        .Width(CurvW),
+        .MaskW(CurvLanes)
+    ) u_curv_table (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (qdir_wr_i || f_wr_i),
+        .wr_addr_i(qdir_wr_i ? qdir_wr_tag_i : f_wr_tag_i),
+        .wr_data_i(curv_wr),
+        .wr_mask_i({{FLanes{f_wr_i}}, {QdirLanes{qdir_wr_i}}}),
+        .rd_en_i  (qdir_rd_en || f_rd_en),
+        .rd_addr_i(qdir_rd_en ? qdir_rd_tag : f_rd_tag),
+        .rd_data_o(curv_rd)
+    );
+
+    assign qdir_o = curv_rd.qdir;
+    assign f_o    = curv_rd.f;
+  end else begin : gen_no_curv
+    assign qdir_rd_en  = 1'b0;
+    assign qdir_rd_tag = '0;
+    assign f_rd_en     = 1'b0;
+    assign f_rd_tag    = '0;
+    assign qdir_o      = '0;
+    assign f_o         = '0;
+
+    logic unused_curv;
+    assign unused_curv = ^{qdir_wr_i, qdir_wr_tag_i, qdir_i, f_wr_i, f_wr_tag_i, f_i};
+  end
+
+  // Axis group
+  logic            aniso_rd_en;
+  logic [TagW-1:0] aniso_rd_tag;
+
+  if (Cfg.en_aniso) begin : gen_aniso
+    assign aniso_rd_en  = line_q[AnisoSlot].valid && phase_i == AnisoPhase;
+    assign aniso_rd_tag = line_q[AnisoSlot].tag;
+
+    krl_ram_1r1w #(
+        .Depth(NumTags),
+        .Width(ConeAnisoW)
+    ) u_aniso_table (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (aniso_wr_i),
+        .wr_addr_i(aniso_wr_tag_i),
+        .wr_data_i(aniso_i),
+        .rd_en_i  (aniso_rd_en),
+        .rd_addr_i(aniso_rd_tag),
+        .rd_data_o(aniso_o)
+    );
+  end else begin : gen_no_aniso
+    assign aniso_rd_en  = 1'b0;
+    assign aniso_rd_tag = '0;
+    assign aniso_o      = '0;
+
+    logic unused_aniso;
+    assign unused_aniso = ^{aniso_wr_i, aniso_wr_tag_i, aniso_i};
+  end
 
   // Unused request bits
   logic unused_rec_addr;
@@ -364,9 +557,11 @@ module krl_intake
   attr_done_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     attr_done_valid_i |-> waiting[attr_done_tag_i] && !rec_done_q[attr_done_tag_i]);
-  pos_done_once_a :
+  pos_ok_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pos_done_valid_i |-> waiting[pos_done_tag_i] && !pos_done_q[pos_done_tag_i]);
+    pos_ok_valid_i |-> waiting[pos_ok_tag_i] && !pos_ok_q[pos_ok_tag_i]);
+  pos_ok_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_ok_valid_i |-> !phase_i);
   desc_done_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (desc_resolved_i & ~(waiting & ~desc_done_q)) == '0);
@@ -374,7 +569,7 @@ module krl_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni) (desc_error_i & ~desc_resolved_i) == '0);
   disp_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    disp_valid_o |-> waiting[disp_tag_o] && pos_done_q[disp_tag_o] && rec_done_q[disp_tag_o]
+    disp_valid_o |-> waiting[disp_tag_o] && pos_ok_q[disp_tag_o] && rec_done_q[disp_tag_o]
       && desc_done_q[disp_tag_o]);
   disp_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> !phase_i);
@@ -384,6 +579,71 @@ module krl_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o |-> !phase_i);
   lookup_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_o |-> lookup_ready_i);
+
+  // Every group is written once per hit, while its tag is allocated, and
+  // read only after that write
+  logic [NumTags-1:0] base_wr_vec;
+  logic [NumTags-1:0] qdir_wr_vec;
+  logic [NumTags-1:0] f_wr_vec;
+  logic [NumTags-1:0] aniso_wr_vec;
+  logic [NumTags-1:0] base_written_q;
+  logic [NumTags-1:0] qdir_written_q;
+  logic [NumTags-1:0] f_written_q;
+  logic [NumTags-1:0] aniso_written_q;
+
+  always_comb begin
+    base_wr_vec                  = '0;
+    qdir_wr_vec                  = '0;
+    f_wr_vec                     = '0;
+    aniso_wr_vec                 = '0;
+    base_wr_vec[base_wr_tag_i]   = base_wr_i;
+    qdir_wr_vec[qdir_wr_tag_i]   = qdir_wr_i;
+    f_wr_vec[f_wr_tag_i]         = f_wr_i;
+    aniso_wr_vec[aniso_wr_tag_i] = aniso_wr_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_written_q  <= '0;
+      qdir_written_q  <= '0;
+      f_written_q     <= '0;
+      aniso_written_q <= '0;
+    end else begin
+      base_written_q  <= (base_written_q & ~alloc_vec) | base_wr_vec;
+      qdir_written_q  <= (qdir_written_q & ~alloc_vec) | qdir_wr_vec;
+      f_written_q     <= (f_written_q & ~alloc_vec) | f_wr_vec;
+      aniso_written_q <= (aniso_written_q & ~alloc_vec) | aniso_wr_vec;
+    end
+  end
+
+  base_write_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    base_wr_i |-> allocated_q[base_wr_tag_i] && !base_written_q[base_wr_tag_i]);
+  qdir_write_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qdir_wr_i |-> allocated_q[qdir_wr_tag_i] && !qdir_written_q[qdir_wr_tag_i]);
+  f_write_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_wr_i |-> allocated_q[f_wr_tag_i] && !f_written_q[f_wr_tag_i]);
+  aniso_write_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aniso_wr_i |-> allocated_q[aniso_wr_tag_i] && !aniso_written_q[aniso_wr_tag_i]);
+  base_read_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    base_rd_en |-> dispatched_q[base_rd_tag] && base_written_q[base_rd_tag]);
+  qdir_read_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qdir_rd_en |-> dispatched_q[qdir_rd_tag] && qdir_written_q[qdir_rd_tag]);
+  f_read_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_rd_en |-> dispatched_q[f_rd_tag] && f_written_q[f_rd_tag]);
+  aniso_read_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aniso_rd_en |-> dispatched_q[aniso_rd_tag] && aniso_written_q[aniso_rd_tag]);
+  curv_one_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdir_wr_i && f_wr_i));
+  curv_one_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdir_rd_en && f_rd_en));
 `endif
 
 endmodule

@@ -3,11 +3,17 @@
 // We model the traversal unit, the fetch unit, the descriptor cache, the
 // position phase and the reorder buffer around the intake, and check every
 // output against our own model of the intake rules: screening, allocation,
-// the ready rule and the dispatch pick with its two classes of ready warp heads.
+// the ready rule, the dispatch pick with its three classes of ready warp heads,
+// and the cone table groups read back at their cycles.
+`ifndef KRL_CFG
+`define KRL_CFG KrlCfgDefault
+`endif
+
 module tb_krl_intake;
   import krl_pkg::*;
 
-  localparam krl_cfg_t Cfg = KrlCfgDefault;
+  localparam krl_cfg_t Cfg = `KRL_CFG;
+  localparam krl_sched_t Sched = krl_schedule(Cfg);
   localparam int NumTags = Cfg.num_tags;
   localparam int TagW = tag_w(Cfg);
   localparam int NumWarps = Cfg.num_warps;
@@ -17,7 +23,7 @@ module tb_krl_intake;
   localparam int ResetCycles = 3;
   localparam int PosDelay = 2;
   localparam int OutputDelay = 4;
-  localparam int ConeW = $bits(krl_cone_entry_t);
+  localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
   localparam int BurstHeads = 31;
   localparam int BurstFillCycle = 150;
@@ -40,8 +46,8 @@ module tb_krl_intake;
     int    desc_min;
     int    desc_max;
     int    desc_err_pct;
-    int    pos_min;
-    int    pos_max;
+    int    pos_extra_min;
+    int    pos_extra_max;
     int    rob_min;
     int    rob_max;
     int    stall_pct;
@@ -65,8 +71,27 @@ module tb_krl_intake;
     bit              desc_err;
     bit              dispatched;
     int              disp_cyc;
-    krl_cone_entry_t cone;
+    fp32_t           gamma;
+    krl_cone_base_t  base;
+    krl_cone_qdir_t  qdir;
+    fp32_t           f;
+    krl_cone_aniso_t aniso;
+    bit              base_written;
   } tag_model_t;
+
+  // Position-phase events of one hit at fixed cycles
+  typedef enum {
+    EvBase,
+    EvQdir,
+    EvF,
+    EvAniso
+  } group_e;
+
+  typedef struct {
+    int     tag;
+    int     due;
+    group_e group;
+  } group_event_t;
 
   typedef struct {
     int tag;
@@ -107,9 +132,20 @@ module tb_krl_intake;
   logic                          pos_valid;
   logic            [   TagW-1:0] pos_tag;
   krl_pos_in_t                   pos_in;
-  logic                          pos_done_valid;
-  logic            [   TagW-1:0] pos_done_tag;
-  krl_cone_entry_t               pos_done;
+  logic                          pos_ok_valid;
+  logic            [   TagW-1:0] pos_ok_tag;
+  logic                          base_wr;
+  logic            [   TagW-1:0] base_wr_tag;
+  krl_cone_base_t                base_wr_data;
+  logic                          qdir_wr;
+  logic            [   TagW-1:0] qdir_wr_tag;
+  krl_cone_qdir_t                qdir_wr_data;
+  logic                          f_wr;
+  logic            [   TagW-1:0] f_wr_tag;
+  fp32_t                         f_wr_data;
+  logic                          aniso_wr;
+  logic            [   TagW-1:0] aniso_wr_tag;
+  krl_cone_aniso_t               aniso_wr_data;
   logic                          append_valid;
   logic            [   TagW-1:0] append_tag;
   logic            [  WarpW-1:0] append_warp;
@@ -121,7 +157,10 @@ module tb_krl_intake;
   logic            [   TagW-1:0] disp_tag;
   logic                          disp_info_valid;
   krl_disp_info_t                disp_info;
-  krl_cone_entry_t               disp_cone;
+  krl_cone_base_t                base_rd;
+  krl_cone_qdir_t                qdir_rd;
+  fp32_t                         f_rd;
+  krl_cone_aniso_t               aniso_rd;
 
   krl_intake #(
       .Cfg      (Cfg),
@@ -148,9 +187,20 @@ module tb_krl_intake;
       .pos_valid_o      (pos_valid),
       .pos_tag_o        (pos_tag),
       .pos_o            (pos_in),
-      .pos_done_valid_i (pos_done_valid),
-      .pos_done_tag_i   (pos_done_tag),
-      .pos_done_i       (pos_done),
+      .pos_ok_valid_i   (pos_ok_valid),
+      .pos_ok_tag_i     (pos_ok_tag),
+      .base_wr_i        (base_wr),
+      .base_wr_tag_i    (base_wr_tag),
+      .base_i           (base_wr_data),
+      .qdir_wr_i        (qdir_wr),
+      .qdir_wr_tag_i    (qdir_wr_tag),
+      .qdir_i           (qdir_wr_data),
+      .f_wr_i           (f_wr),
+      .f_wr_tag_i       (f_wr_tag),
+      .f_i              (f_wr_data),
+      .aniso_wr_i       (aniso_wr),
+      .aniso_wr_tag_i   (aniso_wr_tag),
+      .aniso_i          (aniso_wr_data),
       .append_valid_o   (append_valid),
       .append_tag_o     (append_tag),
       .append_warp_o    (append_warp),
@@ -162,7 +212,10 @@ module tb_krl_intake;
       .disp_tag_o       (disp_tag),
       .disp_info_valid_o(disp_info_valid),
       .disp_info_o      (disp_info),
-      .disp_cone_o      (disp_cone)
+      .base_o           (base_rd),
+      .qdir_o           (qdir_rd),
+      .f_o              (f_rd),
+      .aniso_o          (aniso_rd)
   );
 
   // Clock and phase
@@ -178,52 +231,57 @@ module tb_krl_intake;
   end
 
   // Model state
-  test_t      tests              [                 $];
-  test_t      cfg;
-  int         test_index;
-  int         test_cyc;
-  int         cyc;
-  int         errors;
-  tag_model_t tm                 [           NumTags];
-  accept_t    exp_attr           [                 $];
-  accept_t    exp_append         [                 $];
-  accept_t    exp_pos            [                 $];
-  pending_t   fetch_pending      [                 $];
-  pending_t   desc_pending       [                 $];
-  pending_t   pos_pending        [                 $];
-  int         warp_list          [          NumWarps] [$];
-  int         free_count;
-  int         free_count_prev;
-  int         head_queue         [                 $];
-  tag_vec_t   head_seen;
-  int         any_ptr;
-  int         fill_ptr;
-  int         share;
-  int         burst_sent;
-  int         burst_tag;
-  int         burst_left;
-  bit         exp_disp_valid;
-  int         exp_disp_tag;
-  bit         exp_info_valid;
-  int         exp_info_tag;
-  int         disp_count;
-  int         rob_ptr;
-  bit         first_after_reset;
+  test_t        tests              [                 $];
+  test_t        cfg;
+  int           test_index;
+  int           test_cyc;
+  int           cyc;
+  int           errors;
+  tag_model_t   tm                 [           NumTags];
+  accept_t      exp_attr           [                 $];
+  accept_t      exp_append         [                 $];
+  accept_t      exp_pos            [                 $];
+  pending_t     fetch_pending      [                 $];
+  pending_t     desc_pending       [                 $];
+  pending_t     pos_pending        [                 $];
+  group_event_t group_writes       [                 $];
+  group_event_t group_reads        [                 $];
+  int           warp_list          [          NumWarps] [$];
+  int           free_count;
+  int           free_count_prev;
+  int           head_queue         [                 $];
+  tag_vec_t     head_seen;
+  int           any_ptr;
+  int           fill_ptr;
+  int           share;
+  int           burst_sent;
+  int           burst_tag;
+  int           burst_left;
+  bit           exp_disp_valid;
+  int           exp_disp_tag;
+  bit           exp_info_valid;
+  int           exp_info_tag;
+  int           disp_count;
+  int           rob_ptr;
+  bit           first_after_reset;
 
   // Statistics over all tests
-  int         accepts;
-  int         frees;
-  int         accepts_test;
-  int         frees_test;
-  int         dispatches_total;
-  int         errored_hits;
-  int         idle_samples;
-  int         idle_latency_max;
-  int         idle_latency_hist  [IdleLatencyBound+2];
-  int         head_wait_max;
-  int         any_wait_max;
-  int         throughput_accepts;
-  int         throughput_cycles;
+  int           accepts;
+  int           frees;
+  int           accepts_test;
+  int           frees_test;
+  int           dispatches_total;
+  int           errored_hits;
+  int           idle_samples;
+  int           idle_latency_max;
+  int           idle_latency_hist  [IdleLatencyBound+2];
+  int           head_wait_max;
+  int           any_wait_max;
+  int           throughput_accepts;
+  int           throughput_cycles;
+  int           prompt_picks;
+  int           group_checks;
+  int           reset_before_base;
 
   function automatic void fail(string msg);
     errors++;
@@ -274,6 +332,27 @@ module tb_krl_intake;
       end
     end
     return req;
+  endfunction
+
+  // Direction scaled by a power of two so that its largest component lies in
+  // [1, 2), with components too far below it flushed to zero
+  function automatic fp32_t [2:0] dir_scale_model(fp32_t [2:0] dir);
+    fp32_t [2:0] scaled;
+    int exp_max;
+    int exp_new;
+    exp_max = 0;
+    for (int k = 0; k < 3; k++) begin
+      if (int'(dir[k][30:23]) > exp_max) exp_max = int'(dir[k][30:23]);
+    end
+    for (int k = 0; k < 3; k++) begin
+      exp_new = int'(dir[k][30:23]) - exp_max + 127;
+      if (dir[k][30:23] == 0 || exp_new < 1) begin
+        scaled[k] = {dir[k][31], 31'h0};
+      end else begin
+        scaled[k] = {dir[k][31], 8'(exp_new), dir[k][22:0]};
+      end
+    end
+    return scaled;
   endfunction
 
   // Screening model, written on the magnitude of each operand
@@ -354,7 +433,12 @@ module tb_krl_intake;
     entry.desc_err = 1'b0;
     entry.dispatched = 1'b0;
     entry.disp_cyc = Never;
-    entry.cone = '0;
+    entry.gamma = '0;
+    entry.base = '0;
+    entry.qdir = '0;
+    entry.f = '0;
+    entry.aniso = '0;
+    entry.base_written = 1'b0;
     return entry;
   endfunction
 
@@ -366,6 +450,8 @@ module tb_krl_intake;
     fetch_pending.delete();
     desc_pending.delete();
     pos_pending.delete();
+    group_writes.delete();
+    group_reads.delete();
     foreach (warp_list[w]) warp_list[w].delete();
     free_count = NumTags;
     free_count_prev = NumTags;
@@ -399,7 +485,11 @@ module tb_krl_intake;
     attr_done_valid <= 1'b0;
     desc_resolved <= '0;
     desc_error <= '0;
-    pos_done_valid <= 1'b0;
+    pos_ok_valid <= 1'b0;
+    base_wr <= 1'b0;
+    qdir_wr <= 1'b0;
+    f_wr <= 1'b0;
+    aniso_wr <= 1'b0;
     free_valid <= 1'b0;
     warp_head <= '0;
   endtask
@@ -443,6 +533,7 @@ module tb_krl_intake;
       tm[t].ok = status == KrlStOk;
       tm[t].status = status;
       tm[t].secondary = hit_req.secondary;
+      tm[t].gamma = flushed.gamma;
       tm[t].rec_cyc = tm[t].ok ? Never : cyc;
       tm[t].desc_cyc = tm[t].ok ? Never : cyc;
       free_count--;
@@ -454,6 +545,7 @@ module tb_krl_intake;
       entry.warp = hit_req.warp;
       entry.lane = hit_req.lane;
       entry.pos = flushed;
+      entry.pos.dir = dir_scale_model(flushed.dir);
       entry.accept_cyc = cyc;
       exp_append.push_back(entry);
       exp_pos.push_back(entry);
@@ -518,7 +610,15 @@ module tb_krl_intake;
         if (cyc != entry.accept_cyc && cyc != entry.accept_cyc + 2) begin
           fail("position phase not in the accept cycle or two after");
         end
-        pos_pending.push_back('{entry.tag, cyc + draw(cfg.pos_min, cfg.pos_max), 1'b0});
+        pos_pending.push_back('{entry.tag,
+                              cyc + Sched.pos_ok + 2 * draw(cfg.pos_extra_min, cfg.pos_extra_max),
+                              1'b0});
+        group_writes.push_back('{entry.tag, cyc + Sched.base_wr, EvBase});
+        if (Cfg.en_curvature) begin
+          group_writes.push_back('{entry.tag, cyc + Sched.qdir_wr, EvQdir});
+          group_writes.push_back('{entry.tag, cyc + Sched.f_wr, EvF});
+        end
+        if (Cfg.en_aniso) group_writes.push_back('{entry.tag, cyc + Sched.aniso_wr, EvAniso});
       end
     end
 
@@ -549,10 +649,33 @@ module tb_krl_intake;
         tm[i].desc_err = desc_error[i];
       end
     end
-    if (pos_done_valid) begin
-      t = int'(pos_done_tag);
+    if (pos_ok_valid) begin
+      t = int'(pos_ok_tag);
       tm[t].pos_cyc = cyc;
-      tm[t].cone = pos_done;
+    end
+
+    // Group writes, kept as the data each read must return
+    if (base_wr) begin
+      tm[base_wr_tag].base = base_wr_data;
+      tm[base_wr_tag].base_written = 1'b1;
+    end
+    if (qdir_wr) tm[qdir_wr_tag].qdir = qdir_wr_data;
+    if (f_wr) tm[f_wr_tag].f = f_wr_data;
+    if (aniso_wr) tm[aniso_wr_tag].aniso = aniso_wr_data;
+
+    // Group reads, checked in the cycle after the read
+    for (int i = group_reads.size() - 1; i >= 0; i--) begin
+      if (group_reads[i].due == cyc) begin
+        t = group_reads[i].tag;
+        group_checks++;
+        case (group_reads[i].group)
+          EvBase: if (base_rd != tm[t].base) fail($sformatf("base group of tag %0d", t));
+          EvQdir: if (qdir_rd != tm[t].qdir) fail($sformatf("q/dir group of tag %0d", t));
+          EvF: if (f_rd != tm[t].f) fail($sformatf("F of tag %0d", t));
+          default: if (aniso_rd != tm[t].aniso) fail($sformatf("axis group of tag %0d", t));
+        endcase
+        group_reads.delete(i);
+      end
     end
 
     // A resolve that comes with or after the other two events puts the tag in the fill class
@@ -578,6 +701,12 @@ module tb_krl_intake;
       if (tm[t].dispatched || !tm[t].in_use) fail("dispatch of a tag that is not waiting");
       tm[t].dispatched = 1'b1;
       tm[t].disp_cyc   = cyc;
+      group_reads.push_back('{t, cyc + 2 + Sched.base_rd, EvBase});
+      if (Cfg.en_curvature) begin
+        group_reads.push_back('{t, cyc + 2 + Sched.qdir_rd, EvQdir});
+        group_reads.push_back('{t, cyc + 2 + Sched.f_rd, EvF});
+      end
+      if (Cfg.en_aniso) group_reads.push_back('{t, cyc + 2 + Sched.aniso_rd, EvAniso});
       dispatches_total++;
       disp_count++;
       if (cfg.name == "fill burst" && t == burst_tag) begin
@@ -585,16 +714,15 @@ module tb_krl_intake;
       end
     end
 
-    // Dispatch info and cone row
+    // Dispatch info
     if (disp_info_valid != exp_info_valid) fail("dispatch info valid");
     if (disp_info_valid && exp_info_valid) begin
       t = exp_info_tag;
       if (disp_info.tag != TagMaxW'(t) || disp_info.secondary != tm[t].secondary ||
           disp_info.status != tm[t].status || disp_info.fetch_err != tm[t].fetch_err ||
-          disp_info.desc_err != tm[t].desc_err) begin
+          disp_info.desc_err != tm[t].desc_err || disp_info.gamma != tm[t].gamma) begin
         fail($sformatf("dispatch info of tag %0d", t));
       end
-      if (disp_cone != tm[t].cone) fail($sformatf("cone row of tag %0d", t));
     end
     exp_info_valid = disp_valid;
     exp_info_tag   = int'(disp_tag);
@@ -610,13 +738,16 @@ module tb_krl_intake;
   endfunction
 
   // Pick model, every cycle
-  // Ready heads outside the fill class queue in the order they became ready
-  // heads. Of those that appear in one cycle, or are still waiting to enter,
-  // the lowest and highest tags enter each cycle. Fill heads wait round-robin
-  // until no other head is waiting, or until FillShare other heads were picked
-  // in a row while one waited. Odd cycles pick a fill head on its turn, else
-  // the queue front, else the lowest new head, which then leaves only the
-  // highest to enter, else any ready tag round-robin.
+  // A head outside the fill class whose position threshold was passed in the
+  // cycle before an odd cycle, and which was not a ready head before, is
+  // picked at once. Other ready heads outside the fill class queue in the
+  // order they became ready heads. Of those that appear in one cycle, or are
+  // still waiting to enter, the lowest and highest tags enter each cycle. Fill
+  // heads wait round-robin until no other head is waiting, or until FillShare
+  // other heads were picked in a row while one waited. Odd cycles pick the
+  // prompt head, else a fill head on its turn, else the queue front, else the
+  // lowest new head, which then leaves only the highest to enter, else any
+  // ready tag round-robin.
   task automatic model_pick();
     bit [NumTags-1:0] ready;
     bit [NumTags-1:0] heads;
@@ -624,6 +755,7 @@ module tb_krl_intake;
     bit [NumTags-1:0] fresh;
     int new_tags[$];
     int pick;
+    int prompt;
     int count;
     bit fill_pick;
     ready = '0;
@@ -634,8 +766,15 @@ module tb_krl_intake;
       if (ready[t]) count++;
       fill_heads[t] = ready[t] && warp_head[t] && tm[t].fill;
     end
-    heads = ready & warp_head;
+    heads  = ready & warp_head;
+    prompt = Never;
+    for (int t = 0; t < NumTags; t++) begin
+      if (phase && heads[t] && !fill_heads[t] && !head_seen[t] && tm[t].pos_cyc == cyc - 1) begin
+        prompt = t;
+      end
+    end
     fresh = heads & ~fill_heads & ~head_seen;
+    if (prompt != Never) fresh[prompt] = 1'b0;
     for (int t = 0; t < NumTags; t++) begin
       if (fresh[t]) new_tags.push_back(t);
     end
@@ -653,8 +792,11 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      if (fill_heads != 0 && (share == FillShare || (head_queue.size() == 0 && new_tags.size() == 0)))
-          begin
+      if (prompt != Never) begin
+        pick = prompt;
+        prompt_picks++;
+      end else if (fill_heads != 0 &&
+                   (share == FillShare || (head_queue.size() == 0 && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
         fill_ptr = (pick + 1) % NumTags;
         fill_pick = 1'b1;
@@ -785,22 +927,63 @@ module tb_krl_intake;
     desc_resolved <= resolved;
     desc_error <= error;
 
-    // Position phase: one result per cycle
+    // Position phase: thresholds on even cycles, one at a time, and every
+    // group written at its own cycle
     index = Never;
-    foreach (pos_pending[i]) begin
-      if (pos_pending[i].due <= cyc + 1 &&
-          (index == Never || pos_pending[i].due < pos_pending[index].due)) begin
-        index = i;
+    if (phase) begin
+      foreach (pos_pending[i]) begin
+        if (pos_pending[i].due <= cyc + 1 &&
+            (index == Never || pos_pending[i].due < pos_pending[index].due)) begin
+          index = i;
+        end
       end
     end
-    pos_done_valid <= index != Never;
+    pos_ok_valid <= index != Never;
+    pos_ok_tag   <= TagW'($urandom);
     if (index != Never) begin
-      pos_done_tag <= TagW'(pos_pending[index].tag);
+      pos_ok_tag <= TagW'(pos_pending[index].tag);
       pos_pending.delete(index);
     end
-    pos_done <= krl_cone_entry_t'(ConeW'({
-      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+
+    base_wr <= 1'b0;
+    qdir_wr <= 1'b0;
+    f_wr <= 1'b0;
+    aniso_wr <= 1'b0;
+    base_wr_tag <= TagW'($urandom);
+    qdir_wr_tag <= TagW'($urandom);
+    f_wr_tag <= TagW'($urandom);
+    aniso_wr_tag <= TagW'($urandom);
+    base_wr_data <= krl_cone_base_t'(ConeBaseW'({
+      $urandom, $urandom, $urandom, $urandom, $urandom
     }));
+    qdir_wr_data <= krl_cone_qdir_t'(ConeQdirW'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    }));
+    f_wr_data <= $urandom;
+    aniso_wr_data <= krl_cone_aniso_t'(ConeAnisoW'({$urandom, $urandom, $urandom, $urandom}));
+    for (int i = group_writes.size() - 1; i >= 0; i--) begin
+      if (group_writes[i].due == cyc + 1) begin
+        case (group_writes[i].group)
+          EvBase: begin
+            base_wr <= 1'b1;
+            base_wr_tag <= TagW'(group_writes[i].tag);
+          end
+          EvQdir: begin
+            qdir_wr <= 1'b1;
+            qdir_wr_tag <= TagW'(group_writes[i].tag);
+          end
+          EvF: begin
+            f_wr <= 1'b1;
+            f_wr_tag <= TagW'(group_writes[i].tag);
+          end
+          default: begin
+            aniso_wr <= 1'b1;
+            aniso_wr_tag <= TagW'(group_writes[i].tag);
+          end
+        endcase
+        group_writes.delete(i);
+      end
+    end
 
     // Reorder buffer: retire one finished warp head per cycle unless stalled
     retire = 1'b0;
@@ -810,7 +993,9 @@ module tb_krl_intake;
         w = (rob_ptr + i) % NumWarps;
         if (warp_list[w].size() != 0) begin
           t = warp_list[w][0];
-          if (tm[t].dispatched && cyc >= tm[t].disp_cyc + draw(cfg.rob_min, cfg.rob_max)) begin
+          if (tm[t].dispatched && cyc >= tm[t].disp_cyc + RetireAfter + draw(
+                  cfg.rob_min, cfg.rob_max
+              )) begin
             retire = 1'b1;
             void'(warp_list[w].pop_front());
             rob_ptr = (w + 1) % NumWarps;
@@ -849,7 +1034,11 @@ module tb_krl_intake;
   end
 
   // Test sequence, each test ending in a reset under traffic unless it drains
+  // Tags dispatched before their base group was written, dropped by the reset
   task automatic apply_reset();
+    foreach (tm[t]) begin
+      if (tm[t].in_use && tm[t].dispatched && !tm[t].base_written) reset_before_base++;
+    end
     rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -862,28 +1051,32 @@ module tb_krl_intake;
     foreach (tm[t]) begin
       if (tm[t].in_use) fail($sformatf("tag %0d still allocated", t));
     end
-    if (exp_attr.size() != 0 || exp_append.size() != 0 || exp_pos.size() != 0) begin
+    if (exp_attr.size() != 0 || exp_append.size() != 0 || exp_pos.size() != 0 ||
+        group_reads.size() != 0) begin
       fail("outputs still expected after the drain");
     end
   endtask
 
   initial begin
     // name, cycles, drain, valid, lookup ready, specials, fetch, fetch error,
-    // descriptor, descriptor error, position, reorder buffer, stall
-    tests.push_back('{"random", 6000, 0, 80, 90, 30, 20, 120, 5, 1, 40, 5, 28, 32, 4, 30, 30});
-    tests.push_back('{"position last", 4000, 0, 90, 95, 20, 2, 10, 5, 1, 5, 5, 30, 40, 2, 10, 10});
-    tests.push_back('{"descriptor last", 4000, 0, 90, 95, 20, 2, 10, 5, 20, 60, 20, 4, 8, 2, 10, 10
+    // descriptor, descriptor error, threshold delay in slots, reorder buffer,
+    // stall
+    tests.push_back('{"random", 6000, 0, 80, 90, 30, 20, 120, 5, 1, 40, 5, 0, 3, 4, 30, 30});
+    tests.push_back('{"position last", 4000, 0, 90, 95, 20, 1, 4, 5, 1, 5, 5, 0, 0, 2, 10, 10});
+    tests.push_back('{"descriptor last", 4000, 0, 90, 95, 20, 2, 10, 5, 20, 60, 20, 0, 0, 2, 10, 10
                     });
-    tests.push_back('{"errors only", 3000, 0, 90, 95, 100, 2, 10, 0, 1, 5, 0, 4, 30, 2, 10, 10});
-    tests.push_back('{"tags exhausted", 4000, 0, 100, 100, 10, 20, 80, 5, 1, 30, 5, 28, 32, 10, 40,
-                    95});
-    tests.push_back('{"lookup stalls", 3000, 0, 100, 40, 10, 5, 40, 5, 1, 10, 5, 28, 32, 2, 10, 10
+    tests.push_back('{"errors only", 3000, 0, 90, 95, 100, 2, 10, 0, 1, 5, 0, 0, 4, 2, 10, 10});
+    tests.push_back('{"tags exhausted", 4000, 0, 100, 100, 10, 20, 80, 5, 1, 30, 5, 0, 0, 10, 40, 95
                     });
-    tests.push_back('{"throughput", 6000, 1, 100, 100, 0, 30, 60, 0, 1, 6, 0, 28, 32, 2, 6, 0});
-    tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 28, 32, 4, 30, 30});
-    tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 28, 32, 2, 6, 0});
+    tests.push_back('{"lookup stalls", 3000, 0, 100, 40, 10, 5, 40, 5, 1, 10, 5, 0, 1, 2, 10, 10});
+    tests.push_back('{"throughput", 6000, 1, 100, 100, 0, 30, 60, 0, 1, 6, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 0, 3, 4, 30, 30});
+    tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
+    prompt_picks = 0;
+    group_checks = 0;
+    reset_before_base = 0;
     cyc = 0;
     disp_count = 0;
     idle_latency_max = 0;
@@ -924,7 +1117,12 @@ module tb_krl_intake;
     $display("  latency over %0d: %0d", IdleLatencyBound, idle_latency_hist[IdleLatencyBound+1]);
     $display("dispatch slots waited, warp heads max %0d, other tags max %0d", head_wait_max,
              any_wait_max);
+    $display("prompt picks %0d, group reads checked %0d", prompt_picks, group_checks);
+    $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
+    if (prompt_picks == 0 || group_checks == 0 || reset_before_base == 0) begin
+      fail("no prompt pick, group read or reset between dispatch and base write");
+    end
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);
