@@ -108,9 +108,9 @@ module krl_intake
   // The curvature table has one write lane per FP32 field, so q/dir and F
   // are written in different cycles.
   localparam int unsigned CurvW = $bits(curv_row_t);
-  localparam int unsigned CurvLanes = CurvW / Fp32W;
+  localparam int unsigned QdirLanes = ConeQdirW / Fp32W;
   localparam int unsigned FLanes = ConeFW / Fp32W;
-  localparam int unsigned QdirLanes = CurvLanes - FLanes;
+  localparam int unsigned CurvLanes = QdirLanes + FLanes;
 
   // Dispatched-tag line, loaded in attribute cycle 0
   function automatic int unsigned max_of(int unsigned a, int unsigned b);

@@ -1,8 +1,9 @@
 // Krump-LOD ray-cone level-of-detail unit
 //
 // Hits are screened and tagged at intake, run their position phase while the
-// attribute read is outstanding, dispatch once record, descriptor and position
-// results are in, and retire in per-warp order from the reorder buffer.
+// attribute read is outstanding, dispatch once record and descriptor are in and
+// the position phase has passed the build's threshold, and retire in per-warp
+// order from the reorder buffer.
 // Everything that time-shares an operator starts on an even cycle of phase_q,
 // so two hits never meet in a shared stage.
 `ifndef KRL_CFG
@@ -136,9 +137,26 @@ module krl_top
   logic                                                                         pos_valid;
   logic            [                  TagW-1:0]                                 pos_tag;
   krl_pos_in_t                                                                  pos_in;
-  logic                                                                         pos_done_valid;
-  logic            [                  TagW-1:0]                                 pos_done_tag;
-  krl_cone_entry_t                                                              pos_done;
+  logic                                                                         pos_ok_valid;
+  logic            [                  TagW-1:0]                                 pos_ok_tag;
+
+  // Cone table groups, written by the position phase and read for the attribute phase
+  logic                                                                         base_wr;
+  logic            [                  TagW-1:0]                                 base_wr_tag;
+  krl_cone_base_t                                                               base_wr_data;
+  logic                                                                         qdir_wr;
+  logic            [                  TagW-1:0]                                 qdir_wr_tag;
+  krl_cone_qdir_t                                                               qdir_wr_data;
+  logic                                                                         f_wr;
+  logic            [                  TagW-1:0]                                 f_wr_tag;
+  fp32_t                                                                        f_wr_data;
+  logic                                                                         aniso_wr;
+  logic            [                  TagW-1:0]                                 aniso_wr_tag;
+  krl_cone_aniso_t                                                              aniso_wr_data;
+  krl_cone_base_t                                                               base_rd_data;
+  krl_cone_qdir_t                                                               qdir_rd_data;
+  fp32_t                                                                        f_rd_data;
+  krl_cone_aniso_t                                                              aniso_rd_data;
 
   // Warp lists
   logic                                                                         append_valid;
@@ -154,7 +172,6 @@ module krl_top
   logic            [                  TagW-1:0]                                 disp_tag;
   logic                                                                         disp_info_valid;
   krl_disp_info_t                                                               disp_info;
-  krl_cone_entry_t                                                              disp_cone;
   krl_record_t                                                                  disp_record;
   krl_desc_t                                                                    disp_desc;
   krl_attr_in_t                                                                 attr_in;
@@ -215,9 +232,20 @@ module krl_top
       .pos_valid_o      (pos_valid),
       .pos_tag_o        (pos_tag),
       .pos_o            (pos_in),
-      .pos_done_valid_i (pos_done_valid),
-      .pos_done_tag_i   (pos_done_tag),
-      .pos_done_i       (pos_done),
+      .pos_ok_valid_i   (pos_ok_valid),
+      .pos_ok_tag_i     (pos_ok_tag),
+      .base_wr_i        (base_wr),
+      .base_wr_tag_i    (base_wr_tag),
+      .base_i           (base_wr_data),
+      .qdir_wr_i        (qdir_wr),
+      .qdir_wr_tag_i    (qdir_wr_tag),
+      .qdir_i           (qdir_wr_data),
+      .f_wr_i           (f_wr),
+      .f_wr_tag_i       (f_wr_tag),
+      .f_i              (f_wr_data),
+      .aniso_wr_i       (aniso_wr),
+      .aniso_wr_tag_i   (aniso_wr_tag),
+      .aniso_i          (aniso_wr_data),
       .append_valid_o   (append_valid),
       .append_tag_o     (append_tag),
       .append_warp_o    (append_warp),
@@ -229,7 +257,10 @@ module krl_top
       .disp_tag_o       (disp_tag),
       .disp_info_valid_o(disp_info_valid),
       .disp_info_o      (disp_info),
-      .disp_cone_o      (disp_cone)
+      .base_o           (base_rd_data),
+      .qdir_o           (qdir_rd_data),
+      .f_o              (f_rd_data),
+      .aniso_o          (aniso_rd_data)
   );
 
   krl_attr_fetch #(
@@ -306,23 +337,34 @@ module krl_top
   krl_geom_pos #(
       .Cfg(Cfg)
   ) u_geom_pos (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .phase_i    (phase_q),
-      .in_valid_i (pos_valid),
-      .in_tag_i   (pos_tag),
-      .in_i       (pos_in),
-      .sfu_req_o  (sfu_req[PosLanes-1:0]),
-      .sfu_rsp_i  (sfu_rsp[PosLanes-1:0]),
-      .out_valid_o(pos_done_valid),
-      .out_tag_o  (pos_done_tag),
-      .out_o      (pos_done)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_q),
+      .in_valid_i    (pos_valid),
+      .in_tag_i      (pos_tag),
+      .in_i          (pos_in),
+      .sfu_req_o     (sfu_req[PosLanes-1:0]),
+      .sfu_rsp_i     (sfu_rsp[PosLanes-1:0]),
+      .pos_ok_valid_o(pos_ok_valid),
+      .pos_ok_tag_o  (pos_ok_tag),
+      .base_wr_o     (base_wr),
+      .base_wr_tag_o (base_wr_tag),
+      .base_o        (base_wr_data),
+      .qdir_wr_o     (qdir_wr),
+      .qdir_wr_tag_o (qdir_wr_tag),
+      .qdir_o        (qdir_wr_data),
+      .f_wr_o        (f_wr),
+      .f_wr_tag_o    (f_wr_tag),
+      .f_o           (f_wr_data),
+      .aniso_wr_o    (aniso_wr),
+      .aniso_wr_tag_o(aniso_wr_tag),
+      .aniso_o       (aniso_wr_data)
   );
 
-  // Record, descriptor and cone table reads land together one cycle after dispatch
+  // Record, descriptor and dispatch info land together one cycle after
+  // dispatch. The cone table groups follow, each at its own read cycle.
   always_comb begin
     attr_in.info   = disp_info;
-    attr_in.cone   = disp_cone;
     attr_in.record = disp_record;
     attr_in.desc   = disp_desc;
   end
@@ -335,6 +377,10 @@ module krl_top
       .phase_i    (phase_q),
       .in_valid_i (disp_info_valid),
       .in_i       (attr_in),
+      .base_i     (base_rd_data),
+      .qdir_i     (qdir_rd_data),
+      .f_i        (f_rd_data),
+      .aniso_i    (aniso_rd_data),
       .sfu_req_o  (sfu_req[PosLanes+AttrLanes-1:PosLanes]),
       .sfu_rsp_i  (sfu_rsp[PosLanes+AttrLanes-1:PosLanes]),
       .out_valid_o(attr_out_valid),

@@ -1,4 +1,4 @@
-# Places krl_intake's cone table register files in three columns inside the core, pin edges facing the cells
+# Places krl_intake's table register files in three columns inside the core, pin edges facing the cells
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -9,14 +9,16 @@ set core_right [expr {double([$core xMax]) / $dbu}]
 set core_top [expr {double([$core yMax]) / $dbu}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
-# Macros in cone row order
+# Macros in table order, then column order
+set tables {base curv aniso info}
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
-    if {![regexp {gen_col\\?\[(\d+)\\?\]} [$inst getName] -> column]} {
+    if {![regexp {u_([a-z]+)_table.*gen_col\\?\[(\d+)\\?\]} [$inst getName] -> table column]
+        || [lsearch -exact $tables $table] < 0} {
       error "intake_macros: unexpected macro [$inst getName]"
     }
-    lappend macros [list $column $inst]
+    lappend macros [list [expr {[lsearch -exact $tables $table] * 100 + $column}] $inst]
   }
 }
 set macros [lsort -integer -index 0 $macros]
