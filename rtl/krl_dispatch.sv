@@ -1,13 +1,13 @@
 // Ready-tag pick for dispatch
 //
 // On odd cycles we pick one ready tag and register it, and issue it on the
-// following even cycle. A warp head whose position result came last, in the
-// cycle before the pick, goes first, because it has the least slack of any
-// hit. Other ready heads go oldest first through a queue that takes up to two
-// new heads a cycle, and the heads that a descriptor fill made ready (fill
-// heads) wait behind them, round-robin, with one pick after FillShare picks of
-// other heads in a row. With no ready head we take any ready tag from a
-// rotating pointer.
+// following even cycle. A warp head made ready by its position report in the
+// cycle before the pick (report head) goes first, because it has the least
+// slack of any hit. Other ready heads go oldest first through a queue that
+// takes up to two new heads a cycle, and the heads that a descriptor fill made
+// ready (fill heads) wait behind them, round-robin, with one pick after
+// FillShare picks of other heads in a row. With no ready head we take any
+// ready tag from a rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
@@ -23,8 +23,8 @@ module krl_dispatch #(
     input  logic [NumTags-1:0] ready_i,
     input  logic [NumTags-1:0] head_i,
     input  logic [NumTags-1:0] fill_i,
-    input  logic               prompt_valid_i,
-    input  logic [   TagW-1:0] prompt_tag_i,
+    input  logic               report_valid_i,
+    input  logic [   TagW-1:0] report_tag_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o
 );
@@ -33,8 +33,8 @@ module krl_dispatch #(
 
   logic [NumTags-1:0] head_ready;
   logic [NumTags-1:0] fill_heads;
-  logic               prompt_head;
-  logic [NumTags-1:0] prompt_vec;
+  logic               report_head;
+  logic [NumTags-1:0] report_vec;
   logic [NumTags-1:0] seen_q;
   logic [NumTags-1:0] new_heads;
   logic               first_found;
@@ -51,7 +51,7 @@ module krl_dispatch #(
   logic               queue_empty;
 
   logic               pick_phase;
-  logic               pick_prompt;
+  logic               pick_report;
   logic               pick_rest;
   logic               pick_queue;
   logic               pick_new;
@@ -77,15 +77,15 @@ module krl_dispatch #(
   logic               pick_valid_q;
   logic [   TagW-1:0] pick_tag_q;
 
-  // Prompt head
+  // Report head
   // The intake names at most one tag a cycle, and only in the cycle after its
-  // position result. Outside a pick cycle the tag is left to the new heads.
-  assign prompt_head = phase_i && prompt_valid_i && head_i[prompt_tag_i] && ready_i[prompt_tag_i]
-      && !fill_i[prompt_tag_i] && !seen_q[prompt_tag_i];
+  // position report. Outside a pick cycle the tag is left to the new heads.
+  assign report_head = phase_i && report_valid_i && head_i[report_tag_i] && ready_i[report_tag_i]
+      && !fill_i[report_tag_i] && !seen_q[report_tag_i];
 
   always_comb begin
-    prompt_vec = '0;
-    prompt_vec[prompt_tag_i] = prompt_head;
+    report_vec = '0;
+    report_vec[report_tag_i] = report_head;
   end
 
   // New ready heads outside the fill class
@@ -93,7 +93,7 @@ module krl_dispatch #(
   // is ready. A ready tag only stops being ready when it is dispatched.
   assign head_ready = ready_i & head_i;
   assign fill_heads = head_ready & fill_i;
-  assign new_heads  = head_ready & ~fill_i & ~seen_q & ~prompt_vec;
+  assign new_heads  = head_ready & ~fill_i & ~seen_q & ~report_vec;
 
   krl_lowest_set #(
       .Width(NumTags)
@@ -136,8 +136,8 @@ module krl_dispatch #(
   // Pick on odd cycles, issue on even ones
   // A fill pick counts as a rotating pick, so pick_any covers both pointers.
   assign pick_phase  = phase_i;
-  assign pick_prompt = prompt_head;
-  assign pick_rest   = pick_phase && !pick_prompt;
+  assign pick_report = report_head;
+  assign pick_rest   = pick_phase && !pick_report;
   assign queue_empty = count_q == '0;
   assign fill_due    = share_q == ShareW'(FillShare);
   assign pick_fill   = pick_rest && fill_found && (fill_due || (queue_empty && !first_found));
@@ -149,9 +149,9 @@ module krl_dispatch #(
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
     pick_tag_d   = pick_fill ? fill_tag : any_tag;
-    if (pick_prompt) begin
+    if (pick_report) begin
       pick_valid_d = 1'b1;
-      pick_tag_d   = prompt_tag_i;
+      pick_tag_d   = report_tag_i;
     end else if (pick_queue) begin
       pick_tag_d = queue_q[read_slot_q];
     end else if (pick_new) begin
@@ -210,7 +210,7 @@ module krl_dispatch #(
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
   // arrives after a quiet spell never gets ahead of a waiting head at once. A
-  // prompt pick leaves the count alone.
+  // report pick leaves the count alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
@@ -247,7 +247,7 @@ module krl_dispatch #(
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] passed_q;
   logic [NumTags-1:0] older_heads;
-  logic               prompt_pick_q;
+  logic               report_pick_q;
 
   always_comb begin
     disp_vec = '0;
@@ -261,11 +261,11 @@ module krl_dispatch #(
       disp_vec_q    <= '0;
       queued_q      <= '0;
       passed_q      <= '0;
-      prompt_pick_q <= 1'b0;
+      report_pick_q <= 1'b0;
     end else begin
       head_ready_q  <= head_ready;
       disp_vec_q    <= disp_vec;
-      prompt_pick_q <= pick_prompt;
+      report_pick_q <= pick_report;
       if (pop) begin
         queued_q[queue_q[read_slot_q]] <= 1'b0;
       end
@@ -308,10 +308,10 @@ module krl_dispatch #(
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_rest && fill_found && fill_due |-> pick_fill);
-  prompt_pick_a :
+  report_pick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_phase && prompt_valid_i && head_ready[prompt_tag_i] && !fill_i[prompt_tag_i]
-      && !head_ready_q[prompt_tag_i] |-> pick_valid_d && pick_tag_d == prompt_tag_i);
+    pick_phase && report_valid_i && head_ready[report_tag_i] && !fill_i[report_tag_i]
+      && !head_ready_q[report_tag_i] |-> pick_valid_d && pick_tag_d == report_tag_i);
   queue_front_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !queue_empty |-> queued_q[queue_q[read_slot_q]]);
@@ -325,8 +325,8 @@ module krl_dispatch #(
   // fill pick per FillShare head picks. A fill head can see every other tag
   // picked ahead of it, each after at most FillShare other picks. The formal
   // harness proves the fill bound, and a tighter one for other heads, at its
-  // small sizes. The two cycles of a prompt pick are not counted, because a
-  // steady stream of prompt heads holds every other tag for as long as it
+  // small sizes. The two cycles of a report pick are not counted, because a
+  // steady stream of report heads holds every other tag for as long as it
   // lasts.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
@@ -341,7 +341,7 @@ module krl_dispatch #(
         wait_q[t] <= '0;
       end else if (!head_ready[t] || disp_vec[t]) begin
         wait_q[t] <= '0;
-      end else if (!pick_prompt && !prompt_pick_q && 32'(wait_q[t]) <= FillWaitMax) begin
+      end else if (!pick_report && !report_pick_q && 32'(wait_q[t]) <= FillWaitMax) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end
     end

@@ -3,8 +3,8 @@
 // We accept at most one hit per even cycle, screen its FP32 fields, give it a
 // tag and send the descriptor lookup and the attribute read in the accept
 // cycle. The warp-list append follows a cycle later and the position phase
-// starts two cycles later. A tag dispatches once its position phase has passed
-// the build's threshold and its record and descriptor are in. The position
+// starts two cycles later. A tag dispatches once the position phase has
+// reported it and its record and descriptor are in. The position
 // results arrive in groups, each in its own table, and each group is read at a
 // fixed cycle of the attribute phase, never before it was written.
 module krl_intake
@@ -156,8 +156,8 @@ module krl_intake
   logic        [NumTags-1:0] fill_released_q;
   logic        [NumTags-1:0] ready;
 
-  logic                      prompt_valid_q;
-  logic        [   TagW-1:0] prompt_tag_q;
+  logic                      report_valid_q;
+  logic        [   TagW-1:0] report_tag_q;
   fp32_t       [        2:0] dir_scaled_q;
   tag_info_t                 info_wr;
   tag_info_t                 info_rd;
@@ -311,15 +311,15 @@ module krl_intake
   // three, and taking it here saves a cycle from RLAST to dispatch.
   assign ready = allocated_q & pos_ok_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
 
-  // Prompt tag, named to the pick in the cycle after its position threshold
+  // Report tag, named to the pick in the cycle after its position report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prompt_valid_q <= 1'b0;
-      prompt_tag_q   <= '0;
+      report_valid_q <= 1'b0;
+      report_tag_q   <= '0;
     end else begin
-      prompt_valid_q <= pos_ok_valid_i;
+      report_valid_q <= pos_ok_valid_i;
       if (pos_ok_valid_i) begin
-        prompt_tag_q <= pos_ok_tag_i;
+        report_tag_q <= pos_ok_tag_i;
       end
     end
   end
@@ -347,8 +347,8 @@ module krl_intake
       .ready_i       (ready),
       .head_i        (warp_head_i),
       .fill_i        (fill_released_q),
-      .prompt_valid_i(prompt_valid_q),
-      .prompt_tag_i  (prompt_tag_q),
+      .report_valid_i(report_valid_q),
+      .report_tag_i  (report_tag_q),
       .disp_valid_o  (disp_valid_o),
       .disp_tag_o    (disp_tag_o)
   );
@@ -403,7 +403,7 @@ module krl_intake
   end
   if (Sched.pos_ok % 2 != 0 || Sched.base_rd == 0 || (Cfg.en_curvature && Sched.qdir_rd == 0)
       || (Cfg.en_aniso && Sched.aniso_rd == 0)) begin : gen_bad_sched
-    $error("krl_intake: the threshold must fall on an even position cycle and no read at cycle 0");
+    $error("krl_intake: the position report must come on an even cycle and no read at cycle 0");
   end
   if (Cfg.en_curvature && ((Sched.qdir_rd + Sched.f_rd) % 2 == 0
       || (Sched.qdir_wr + Sched.f_wr) % 2 == 0)) begin : gen_bad_curv_sched

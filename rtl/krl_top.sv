@@ -2,8 +2,8 @@
 //
 // Hits are screened and tagged at intake, run their position phase while the
 // attribute read is outstanding, dispatch once record and descriptor are in and
-// the position phase has passed the build's threshold, and retire in per-warp
-// order from the reorder buffer.
+// the position phase has reported them, and retire in per-warp order from the
+// reorder buffer.
 // Everything that time-shares an operator starts on an even cycle of phase_q,
 // so two hits never meet in a shared stage.
 `ifndef KRL_CFG

@@ -18,13 +18,16 @@ module krl_dispatch_formal
     input logic               phase_i,
     input logic [NumTags-1:0] ready_i,
     input logic [NumTags-1:0] head_i,
-    input logic [NumTags-1:0] fill_i
+    input logic [NumTags-1:0] fill_i,
+    input logic               report_valid_i,
+    input logic [   TagW-1:0] report_tag_i
 );
 
   // Wait bounds in cycles
   // A ready head outside the fill class waits at most one pick per other ready head, and a
   // fill head takes one of those picks after every FillShare of them. A fill head can see each
-  // other tag picked ahead of it once, and every FillShare + 1 picks hold a fill pick.
+  // other tag picked ahead of it once, and every FillShare + 1 picks hold a fill pick. The two
+  // cycles of a pick that goes to a report head are not counted.
   localparam int unsigned HeadWaitMax = 2 * (MaxHeads + (MaxHeads - 1) / FillShare);
   localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
@@ -37,14 +40,16 @@ module krl_dispatch_formal
       .MaxHeads (MaxHeads),
       .FillShare(FillShare)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .phase_i     (phase_i),
-      .ready_i     (ready_i),
-      .head_i      (head_i),
-      .fill_i      (fill_i),
-      .disp_valid_o(disp_valid),
-      .disp_tag_o  (disp_tag)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .ready_i       (ready_i),
+      .head_i        (head_i),
+      .fill_i        (fill_i),
+      .report_valid_i(report_valid_i),
+      .report_tag_i  (report_tag_i),
+      .disp_valid_o  (disp_valid),
+      .disp_tag_o    (disp_tag)
   );
 
   // Reset first
@@ -111,16 +116,65 @@ module krl_dispatch_formal
   head_count_m :
   assume property (@(posedge clk_i) $countones(ready_i & head_i) <= MaxHeads);
 
-  // Cycles the watched tag has waited as a ready head
+  // The intake names a report head in the cycle after its position report, which is the last
+  // condition of its ready rule, so the tag was not ready in the cycle before. With
+  // KRL_FORMAL_REPORTS, report heads come in no two pick cycles in a row, which keeps the
+  // induction short; without it there are none.
+  report_new_m :
+  assume property (@(posedge clk_i) !started_q || !report_valid_i || !ready_q[report_tag_i]);
+
+`ifdef KRL_FORMAL_REPORTS
+  logic report_last_pick_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      report_last_pick_q <= report_valid_i;
+    end
+  end
+
+  report_spacing_m :
+  assume property (@(posedge clk_i)
+    !started_q || !phase_i || !report_valid_i || !report_last_pick_q);
+`else
+  no_report_m :
+  assume property (@(posedge clk_i) !report_valid_i);
+`endif
+
+  // Cycles the watched tag has waited as a ready head, report picks aside
   logic [WaitW-1:0] wait_q;
+  logic             report_pick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_pick_q <= 1'b0;
+    end else begin
+      report_pick_q <= u_dut.pick_report;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else if (!watch_wait) begin
       wait_q <= '0;
-    end else if (wait_q != '1) begin
+    end else if (!u_dut.pick_report && !report_pick_q && wait_q != '1) begin
       wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // A report head that is a ready head outside the fill class in a pick cycle is issued in the
+  // next cycle
+  logic            report_due_q;
+  logic [TagW-1:0] report_due_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_due_q     <= 1'b0;
+      report_due_tag_q <= '0;
+    end else begin
+      report_due_q <= phase_i && report_valid_i && ready_i[report_tag_i] && head_i[report_tag_i]
+          && !fill_i[report_tag_i];
+      report_due_tag_q <= report_tag_i;
     end
   end
 
@@ -131,6 +185,9 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || fill_i[watch_tag] || 32'(wait_q) <= HeadWaitMax);
   fill_wait_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= FillWaitMax);
+  report_first_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !report_due_q || (disp_valid && disp_tag == report_due_tag_q));
 
   // Picks the watched fill head can still wait, which lets the induction close early. Every
   // other fill head picked before it lies between the fill pointer and it, and each fill pick
@@ -144,7 +201,7 @@ module krl_dispatch_formal
   fill_rank_a :
   assert property (@(posedge clk_i)
     !rst_ni || !watch_wait || !fill_i[watch_tag] ||
-      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) <= FillWaitMax);
+      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) - 32'(report_pick_q) <= FillWaitMax);
 
   // Queue invariants, which help the proof and read the dispatcher's own state
   localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1;
@@ -212,6 +269,12 @@ module krl_dispatch_formal
   fill_share_c :
   cover property (@(posedge clk_i)
     rst_ni && u_dut.pick_fill && (!u_dut.queue_empty || u_dut.first_found));
+
+`ifdef KRL_FORMAL_REPORTS
+  // A report head goes ahead of a waiting queue
+  report_ahead_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.pick_report && !u_dut.queue_empty);
+`endif
 
   // More new heads than enter the queue in one cycle
   if (MaxHeads > 2) begin : gen_burst_cover

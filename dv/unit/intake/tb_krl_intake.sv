@@ -279,7 +279,7 @@ module tb_krl_intake;
   int           any_wait_max;
   int           throughput_accepts;
   int           throughput_cycles;
-  int           prompt_picks;
+  int           report_picks;
   int           group_checks;
   int           reset_before_base;
 
@@ -738,14 +738,14 @@ module tb_krl_intake;
   endfunction
 
   // Pick model, every cycle
-  // A head outside the fill class whose position threshold was passed in the
+  // A head outside the fill class whose position report came in the
   // cycle before an odd cycle, and which was not a ready head before, is
   // picked at once. Other ready heads outside the fill class queue in the
   // order they became ready heads. Of those that appear in one cycle, or are
   // still waiting to enter, the lowest and highest tags enter each cycle. Fill
   // heads wait round-robin until no other head is waiting, or until FillShare
   // other heads were picked in a row while one waited. Odd cycles pick the
-  // prompt head, else a fill head on its turn, else the queue front, else the
+  // report head, else a fill head on its turn, else the queue front, else the
   // lowest new head, which then leaves only the highest to enter, else any
   // ready tag round-robin.
   task automatic model_pick();
@@ -755,7 +755,7 @@ module tb_krl_intake;
     bit [NumTags-1:0] fresh;
     int new_tags[$];
     int pick;
-    int prompt;
+    int report;
     int count;
     bit fill_pick;
     ready = '0;
@@ -767,14 +767,14 @@ module tb_krl_intake;
       fill_heads[t] = ready[t] && warp_head[t] && tm[t].fill;
     end
     heads  = ready & warp_head;
-    prompt = Never;
+    report = Never;
     for (int t = 0; t < NumTags; t++) begin
       if (phase && heads[t] && !fill_heads[t] && !head_seen[t] && tm[t].pos_cyc == cyc - 1) begin
-        prompt = t;
+        report = t;
       end
     end
     fresh = heads & ~fill_heads & ~head_seen;
-    if (prompt != Never) fresh[prompt] = 1'b0;
+    if (report != Never) fresh[report] = 1'b0;
     for (int t = 0; t < NumTags; t++) begin
       if (fresh[t]) new_tags.push_back(t);
     end
@@ -792,9 +792,9 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      if (prompt != Never) begin
-        pick = prompt;
-        prompt_picks++;
+      if (report != Never) begin
+        pick = report;
+        report_picks++;
       end else if (fill_heads != 0 &&
                    (share == FillShare || (head_queue.size() == 0 && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
@@ -927,7 +927,7 @@ module tb_krl_intake;
     desc_resolved <= resolved;
     desc_error <= error;
 
-    // Position phase: thresholds on even cycles, one at a time, and every
+    // Position phase: reports on even cycles, one at a time, and every
     // group written at its own cycle
     index = Never;
     if (phase) begin
@@ -1059,7 +1059,7 @@ module tb_krl_intake;
 
   initial begin
     // name, cycles, drain, valid, lookup ready, specials, fetch, fetch error,
-    // descriptor, descriptor error, threshold delay in slots, reorder buffer,
+    // descriptor, descriptor error, report delay in slots, reorder buffer,
     // stall
     tests.push_back('{"random", 6000, 0, 80, 90, 30, 20, 120, 5, 1, 40, 5, 0, 3, 4, 30, 30});
     tests.push_back('{"position last", 4000, 0, 90, 95, 20, 1, 4, 5, 1, 5, 5, 0, 0, 2, 10, 10});
@@ -1074,7 +1074,7 @@ module tb_krl_intake;
     tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
-    prompt_picks = 0;
+    report_picks = 0;
     group_checks = 0;
     reset_before_base = 0;
     cyc = 0;
@@ -1117,11 +1117,11 @@ module tb_krl_intake;
     $display("  latency over %0d: %0d", IdleLatencyBound, idle_latency_hist[IdleLatencyBound+1]);
     $display("dispatch slots waited, warp heads max %0d, other tags max %0d", head_wait_max,
              any_wait_max);
-    $display("prompt picks %0d, group reads checked %0d", prompt_picks, group_checks);
+    $display("report picks %0d, group reads checked %0d", report_picks, group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
-    if (prompt_picks == 0 || group_checks == 0 || reset_before_base == 0) begin
-      fail("no prompt pick, group read or reset between dispatch and base write");
+    if (report_picks == 0 || group_checks == 0 || reset_before_base == 0) begin
+      fail("no report pick, group read or reset between dispatch and base write");
     end
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
