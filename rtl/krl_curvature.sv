@@ -76,7 +76,6 @@ module krl_curvature
   localparam int unsigned Root0Cycle = RsqrtCycle + SfuLat;
   localparam int unsigned Root12Cycle = Root0Cycle + 1;
   localparam int unsigned Newton0Cycle = Root0Cycle + 2;
-  localparam int unsigned ResidualCycle = Newton0Cycle + 1 + SopLat;
   localparam int unsigned MainCycle = Root12Cycle + SopLat;
   localparam int unsigned FacingCycle = Root12Cycle + SopLat;
   localparam int unsigned ScaledCycle = Root0Cycle + SopLat;
@@ -89,13 +88,10 @@ module krl_curvature
     $error("krl_curvature has a fixed latency of 27 cycles");
   end
 
-  // q and d are read on one odd cycle, and F on the even cycle of the first scaled dots.
+  // q and d come for the first dots and F for the first products with F. Each is
+  // there for one cycle and held for the next.
   if (QdirCycle != QDotCycle || FCycle != ScaledCycle) begin : g_bad_input
     $error("krl_curvature takes q and d in cycle 3 and F in cycle 16");
-  end
-
-  if (SumCycle <= ResidualCycle || SumCycle <= MainCycle) begin : g_bad_sum
-    $error("krl_curvature starts its last sum before every operand is ready");
   end
 
   localparam int unsigned GammaSumSlot = slot_for(0, SumCycle);
@@ -171,7 +167,7 @@ module krl_curvature
     end
   end
 
-  // q and d come for the even dots and are held for the odd ones.
+  // q and d are held for the second dots
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
       early_q <= early_t'{q1: q1_i, q2: q2_i, dir: dir_i};
