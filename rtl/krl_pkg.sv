@@ -51,14 +51,14 @@ package krl_pkg;
   localparam int unsigned TagMaxW = 8;
 
   // Number formats
-  localparam int unsigned LogIntW = 8;
+  localparam int unsigned LogIntW = 10;
   localparam int unsigned LogFracW = 20;
-  localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s8.20
+  localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s10.20
   localparam int unsigned LodIntW = 5;
   localparam int unsigned LodFracW = 8;
   localparam int unsigned LodW = 1 + LodIntW + LodFracW;  // s5.8
   localparam int unsigned SfuMantW = 1 + LogFracW;  // 1.20
-  localparam int unsigned SfuExpW = 10;
+  localparam int unsigned SfuExpW = 12;
 
   // AXI
   localparam int unsigned AxiDataW = 256;
@@ -98,7 +98,6 @@ package krl_pkg;
   localparam int unsigned Fp32MagW = Fp32ExpW + Fp32FracW;
   localparam int unsigned Fp32Bias = 127;
   localparam logic [Fp32ExpW-1:0] Fp32ExpMax = '1;
-  localparam int unsigned Fp32ExpCalcW = Fp32ExpW + 4;
 
   // Exact FP32 products from two partial products
   localparam int unsigned Fp32ProdW = 2 * Fp32MantW;
@@ -108,11 +107,82 @@ package krl_pkg;
   localparam int unsigned Fp32ProdZerosW = $clog2(Fp32ProdW);
 
   typedef logic [Fp32W-1:0] fp32_t;
-  typedef logic signed [Fp32ExpCalcW-1:0] krl_fp_exp_t;
+
+  // Internal float (xf)
+  // The hit path computes in an FP32 significand with an 11-bit exponent (bias 1023, exponent
+  // zero is a signed zero, no denormals). Every intermediate of a screened hit stays within
+  // 2^-745 to 2^555, so no operator of the hit path flushes or saturates.
+  localparam int unsigned XfExpW = 11;
+  localparam int unsigned XfFracW = Fp32FracW;
+  localparam int unsigned XfMantW = XfFracW + 1;
+  localparam int unsigned XfMagW = XfExpW + XfFracW;
+  localparam int unsigned XfW = 1 + XfMagW;
+  localparam int unsigned XfBias = 1023;
+  localparam logic [XfExpW-1:0] XfExpMax = '1;
+  localparam int unsigned XfExpCalcW = XfExpW + 4;
+  localparam int unsigned XfExpSumW = XfExpW + 1;
+  localparam int unsigned XfRebias = XfBias - Fp32Bias;
+
+  typedef logic [XfW-1:0] xf_t;
+  typedef logic signed [XfExpCalcW-1:0] krl_fp_exp_t;
 
   localparam fp32_t Fp32One = 32'h3f80_0000;
   localparam fp32_t Fp32Two = 32'h4000_0000;
   localparam fp32_t Fp32MaxFinite = 32'h7f7f_ffff;
+  localparam xf_t XfOne = {1'b0, XfExpW'(XfBias), XfFracW'(0)};
+  localparam xf_t XfTwo = {1'b0, XfExpW'(XfBias + 1), XfFracW'(0)};
+
+  // FP32 to xf, exact
+  // Denormal inputs were flushed by screening, so exponent zero is a zero of its sign.
+  function automatic xf_t xf_from_fp32(fp32_t value);
+    logic [Fp32ExpW-1:0] exponent;
+    exponent = value[Fp32FracW+:Fp32ExpW];
+    if (exponent == '0) begin
+      return {value[Fp32W-1], {XfMagW{1'b0}}};
+    end
+    return {value[Fp32W-1], XfExpW'(exponent) + XfExpW'(XfRebias), value[Fp32FracW-1:0]};
+  endfunction
+
+  // xf to FP32
+  // The significands are the same, so only the exponent can leave the range. A value at or
+  // above 2^128 becomes an infinity and one below 2^-126 a zero, both of its sign.
+  function automatic fp32_t xf_to_fp32(xf_t value);
+    krl_fp_exp_t exponent;
+    exponent = krl_fp_exp_t'(value[XfFracW+:XfExpW]) - krl_fp_exp_t'(XfRebias);
+    if (exponent >= krl_fp_exp_t'(Fp32ExpMax)) begin
+      return {value[XfW-1], Fp32ExpMax, {Fp32FracW{1'b0}}};
+    end
+    if (exponent <= 0) begin
+      return {value[XfW-1], {(Fp32W - 1) {1'b0}}};
+    end
+    return {value[XfW-1], exponent[Fp32ExpW-1:0], value[XfFracW-1:0]};
+  endfunction
+
+  // Round to nearest even and pack an xf
+  // As fp32_round_pack, with the xf exponent. Flush and saturation cannot happen for a
+  // screened hit, and every operator asserts that they do not.
+  function automatic xf_t xf_round_pack(logic sign, krl_fp_exp_t exponent, logic [XfMantW-1:0] mant,
+                                        logic guard, logic sticky);
+    logic                    round_up;
+    logic        [XfMantW:0] mant_rounded;
+    krl_fp_exp_t             exp_rounded;
+    round_up     = guard && (sticky || mant[0]);
+    mant_rounded = {1'b0, mant} + (XfMantW + 1)'(round_up);
+    exp_rounded  = exponent + krl_fp_exp_t'(mant_rounded[XfMantW]);
+    if (exp_rounded >= krl_fp_exp_t'(XfExpMax)) begin
+      return {sign, XfExpMax, {XfFracW{1'b0}}};
+    end
+    if (exp_rounded <= 0) begin
+      return {sign, {XfMagW{1'b0}}};
+    end
+    return {sign, exp_rounded[XfExpW-1:0], mant_rounded[XfFracW-1:0]};
+  endfunction
+
+  // Range check of a packed operator result
+  function automatic logic xf_in_range(logic [XfMagW-1:0] magnitude, logic exact_zero);
+    return exact_zero || (magnitude[XfFracW+:XfExpW] != '0 &&
+                          magnitude[XfFracW+:XfExpW] != XfExpMax);
+  endfunction
 
   // Round to nearest even and pack
   // The exponent is biased and belongs to the leading mantissa bit. A result whose rounded
