@@ -54,6 +54,8 @@ package krl_pkg;
   localparam int unsigned LogIntW = 10;
   localparam int unsigned LogFracW = 20;
   localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s10.20
+  localparam int unsigned LogDdIntW = 2;
+  localparam int unsigned LogDdW = 1 + LogDdIntW + LogFracW;  // s2.20, log2(d.d) in [0, 3.6)
   localparam int unsigned LodIntW = 5;
   localparam int unsigned LodFracW = 8;
   localparam int unsigned LodW = 1 + LodIntW + LodFracW;  // s5.8
@@ -158,6 +160,17 @@ package krl_pkg;
     return {value[XfW-1], exponent[Fp32ExpW-1:0], value[XfFracW-1:0]};
   endfunction
 
+  // Below the FP32 normal range
+  // The status rules and the w_hit flush compare against 2^-126 whatever the internal range.
+  function automatic logic xf_below_fp32(xf_t value);
+    return value[XfFracW+:XfExpW] <= XfExpW'(XfRebias);
+  endfunction
+
+  // A value below 2^-126 becomes a zero of its sign, as an FP32 rounding would flush it
+  function automatic xf_t xf_flush_fp32(xf_t value);
+    return xf_below_fp32(value) ? {value[XfW-1], {XfMagW{1'b0}}} : value;
+  endfunction
+
   // Round to nearest even and pack an xf
   // As fp32_round_pack, with the xf exponent. Flush and saturation cannot happen for a
   // screened hit, and every operator asserts that they do not.
@@ -234,6 +247,7 @@ package krl_pkg;
   endfunction
 
   typedef logic signed [LogW-1:0] krl_log_t;
+  typedef logic signed [LogDdW-1:0] krl_log_dd_t;
   typedef logic signed [LodW-1:0] krl_lod_t;
 
   typedef enum logic [StatusW-1:0] {
@@ -317,6 +331,7 @@ package krl_pkg;
   } krl_pos_in_t;
 
   // Position-phase results, one cone table row
+  // The row keeps w_hit as the outgoing FP32 width, which is all the attribute phase reads of it.
   typedef struct packed {
     fp32_t       w_hit;
     fp32_t       gamma;
@@ -328,40 +343,41 @@ package krl_pkg;
     logic        cd_zero;
     logic        cc_zero;
     // Curvature: q1 and q2 scaled by 2 * w_hit / D, and the direction
-    fp32_t [2:0] curv_q1;
-    fp32_t [2:0] curv_q2;
+    xf_t [2:0]   curv_q1;
+    xf_t [2:0]   curv_q2;
     fp32_t [2:0] curv_dir;
     // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
-    fp32_t       axis_b1;
-    fp32_t       axis_b2;
-    fp32_t       axis_b1_lo;
-    fp32_t       axis_b2_lo;
+    xf_t         axis_b1;
+    xf_t         axis_b2;
+    xf_t         axis_b1_lo;
+    xf_t         axis_b2_lo;
   } krl_cone_entry_t;
 
   // Cone table field groups, stored only in the builds that use them
+  // The scaled direction gives d.d in [1, 12), so its log is stored in the narrow s2.20.
   typedef struct packed {
-    fp32_t    w_hit;
-    fp32_t    gamma;
-    krl_log_t log_w;
-    krl_log_t log_cd;
-    krl_log_t log_cc;
-    krl_log_t log_dd;
-    logic     w_zero;
-    logic     cd_zero;
-    logic     cc_zero;
+    fp32_t       w_hit;
+    fp32_t       gamma;
+    krl_log_t    log_w;
+    krl_log_t    log_cd;
+    krl_log_t    log_cc;
+    krl_log_dd_t log_dd;
+    logic        w_zero;
+    logic        cd_zero;
+    logic        cc_zero;
   } krl_cone_base_t;
 
   typedef struct packed {
-    fp32_t [2:0] curv_q1;
-    fp32_t [2:0] curv_q2;
+    xf_t [2:0]   curv_q1;
+    xf_t [2:0]   curv_q2;
     fp32_t [2:0] curv_dir;
   } krl_cone_curv_t;
 
   typedef struct packed {
-    fp32_t axis_b1;
-    fp32_t axis_b2;
-    fp32_t axis_b1_lo;
-    fp32_t axis_b2_lo;
+    xf_t axis_b1;
+    xf_t axis_b2;
+    xf_t axis_b1_lo;
+    xf_t axis_b2_lo;
   } krl_cone_aniso_t;
 
   // Per-hit state handed to the attribute phase at dispatch
@@ -435,7 +451,7 @@ package krl_pkg;
   typedef struct packed {
     logic        valid;
     krl_sfu_op_e op;
-    fp32_t       operand;
+    xf_t         operand;
   } krl_sfu_req_t;
 
   typedef struct packed {
@@ -536,24 +552,24 @@ package krl_pkg;
     return gate_lane == 0 ? sfu_op_set(KrlSfuRcp) : '0;
   endfunction
 
-  // Exact FP32 values
-  // A value is held exactly as the unevaluated sum of two FP32 numbers, and a cross-product
+  // Exact values
+  // A value is held exactly as the unevaluated sum of two xf numbers, and a cross-product
   // component p * q - r * s of two such values is the sum of every partial product.
   localparam int unsigned CrossTerms = 8;
 
   typedef struct packed {
-    fp32_t hi;
-    fp32_t lo;
-  } krl_fp_pair_t;
+    xf_t hi;
+    xf_t lo;
+  } krl_xf_pair_t;
 
   typedef struct packed {
-    fp32_t [CrossTerms-1:0] a;
-    fp32_t [CrossTerms-1:0] b;
-    logic [CrossTerms-1:0]  neg;
+    xf_t [CrossTerms-1:0]  a;
+    xf_t [CrossTerms-1:0]  b;
+    logic [CrossTerms-1:0] neg;
   } krl_cross_terms_t;
 
-  function automatic krl_cross_terms_t cross_terms(krl_fp_pair_t p, krl_fp_pair_t q,
-                                                   krl_fp_pair_t r, krl_fp_pair_t s);
+  function automatic krl_cross_terms_t cross_terms(krl_xf_pair_t p, krl_xf_pair_t q,
+                                                   krl_xf_pair_t r, krl_xf_pair_t s);
     krl_cross_terms_t terms;
     terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
     terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};
@@ -581,6 +597,7 @@ package krl_pkg;
   localparam int unsigned ConeCurvW = $bits(krl_cone_curv_t);
   localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
   localparam int unsigned ConeRowMaxW = ConeBaseW + ConeCurvW + ConeAnisoW;
+  localparam int unsigned ConeEntryW = ConeRowMaxW + LogW - LogDdW;
   localparam int unsigned ResultBaseW = $bits(krl_result_base_t);
   localparam int unsigned ResultAnisoW = $bits(krl_result_aniso_t);
   localparam int unsigned ResultRowMaxW = ResultBaseW + ResultAnisoW;
@@ -606,7 +623,7 @@ package krl_pkg;
     base.log_w    = cone.log_w;
     base.log_cd   = cone.log_cd;
     base.log_cc   = cone.log_cc;
-    base.log_dd   = cone.log_dd;
+    base.log_dd   = krl_log_dd_t'(cone.log_dd);
     base.w_zero   = cone.w_zero;
     base.cd_zero  = cone.cd_zero;
     base.cc_zero  = cone.cc_zero;
@@ -652,7 +669,7 @@ package krl_pkg;
     cone.log_w      = base.log_w;
     cone.log_cd     = base.log_cd;
     cone.log_cc     = base.log_cc;
-    cone.log_dd     = base.log_dd;
+    cone.log_dd     = krl_log_t'(base.log_dd);
     cone.w_zero     = base.w_zero;
     cone.cd_zero    = base.cd_zero;
     cone.cc_zero    = base.cc_zero;
