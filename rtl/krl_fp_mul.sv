@@ -1,7 +1,7 @@
-// FP32 product rounded once to nearest even
+// xf product rounded once to nearest even
 //
-// It rounds, flushes to zero and saturates to infinity with the same pack step
-// as krl_fp_sop and has the same latency, so it replaces a sum of one product.
+// It rounds with the same pack step as krl_fp_sop and has the same latency, so it
+// replaces a sum of one product.
 // The product is formed exactly from two half-width partial products and rounded
 // in the third stage, and the result is then held to the operator latency.
 module krl_fp_mul
@@ -9,20 +9,20 @@ module krl_fp_mul
 #(
     parameter int unsigned Latency = 6
 ) (
-    input  logic  clk_i,
-    input  fp32_t a_i,
-    input  fp32_t b_i,
-    input  logic  neg_i,
-    output fp32_t res_o
+    input  logic clk_i,
+    input  xf_t  a_i,
+    input  xf_t  b_i,
+    input  logic neg_i,
+    output xf_t  res_o
 );
 
   localparam int unsigned Stages = 6;
   localparam int unsigned HoldStages = Stages - 2;
 
-  localparam int unsigned ProdW = 2 * Fp32MantW;
-  localparam int unsigned SplitW = Fp32MantW / 2;
-  localparam int unsigned PartW = Fp32MantW + SplitW;
-  localparam int unsigned ExpSumW = Fp32ExpW + 1;
+  localparam int unsigned ProdW = 2 * XfMantW;
+  localparam int unsigned SplitW = XfMantW / 2;
+  localparam int unsigned PartW = XfMantW + SplitW;
+  localparam int unsigned ExpSumW = XfExpSumW;
 
   // The instance states the latency that its schedule expects.
   if (Latency != Stages) begin : g_bad_latency
@@ -30,24 +30,24 @@ module krl_fp_mul
   end
 
   // Stage 1: partial products and exponent
-  logic [Fp32MantW-1:0] mant_a, mant_b;
+  logic [XfMantW-1:0] mant_a, mant_b;
   logic [PartW-1:0] s1_part_lo_q, s1_part_hi_q;
   logic [ExpSumW-1:0] s1_exp_sum_q;
   logic s1_sign_q;
 
-  assign mant_a = {1'b1, a_i[Fp32FracW-1:0]};
-  assign mant_b = {1'b1, b_i[Fp32FracW-1:0]};
+  assign mant_a = {1'b1, a_i[XfFracW-1:0]};
+  assign mant_b = {1'b1, b_i[XfFracW-1:0]};
 
   // A zero exponent on either side is a zero operand, so the product underflows.
   always_ff @(posedge clk_i) begin
     s1_part_lo_q <= PartW'(mant_a * mant_b[SplitW-1:0]);
-    s1_part_hi_q <= PartW'(mant_a * mant_b[Fp32MantW-1:SplitW]);
-    if (a_i[Fp32MagW-1:Fp32FracW] == '0 || b_i[Fp32MagW-1:Fp32FracW] == '0) begin
+    s1_part_hi_q <= PartW'(mant_a * mant_b[XfMantW-1:SplitW]);
+    if (a_i[XfMagW-1:XfFracW] == '0 || b_i[XfMagW-1:XfFracW] == '0) begin
       s1_exp_sum_q <= '0;
     end else begin
-      s1_exp_sum_q <= ExpSumW'(a_i[Fp32MagW-1:Fp32FracW]) + ExpSumW'(b_i[Fp32MagW-1:Fp32FracW]);
+      s1_exp_sum_q <= ExpSumW'(a_i[XfMagW-1:XfFracW]) + ExpSumW'(b_i[XfMagW-1:XfFracW]);
     end
-    s1_sign_q <= a_i[Fp32W-1] ^ b_i[Fp32W-1] ^ neg_i;
+    s1_sign_q <= a_i[XfW-1] ^ b_i[XfW-1] ^ neg_i;
   end
 
   // Stage 2: full product
@@ -63,28 +63,28 @@ module krl_fp_mul
 
   // Stage 3: normalize by one bit, round and pack
   logic high;
-  logic [Fp32MantW-1:0] mant;
+  logic [XfMantW-1:0] mant;
   logic guard, sticky;
   krl_fp_exp_t exponent;
-  fp32_t result;
+  xf_t result;
 
   always_comb begin
     high = s2_product_q[ProdW-1];
     if (high) begin
-      mant   = s2_product_q[ProdW-1-:Fp32MantW];
-      guard  = s2_product_q[ProdW-1-Fp32MantW];
-      sticky = |s2_product_q[ProdW-2-Fp32MantW:0];
+      mant   = s2_product_q[ProdW-1-:XfMantW];
+      guard  = s2_product_q[ProdW-1-XfMantW];
+      sticky = |s2_product_q[ProdW-2-XfMantW:0];
     end else begin
-      mant   = s2_product_q[ProdW-2-:Fp32MantW];
-      guard  = s2_product_q[ProdW-2-Fp32MantW];
-      sticky = |s2_product_q[ProdW-3-Fp32MantW:0];
+      mant   = s2_product_q[ProdW-2-:XfMantW];
+      guard  = s2_product_q[ProdW-2-XfMantW];
+      sticky = |s2_product_q[ProdW-3-XfMantW:0];
     end
-    exponent = krl_fp_exp_t'(s2_exp_sum_q) - krl_fp_exp_t'(Fp32Bias - 1) - krl_fp_exp_t'(!high);
-    result   = fp32_round_pack(s2_sign_q, exponent, mant, guard, sticky);
+    exponent = krl_fp_exp_t'(s2_exp_sum_q) - krl_fp_exp_t'(XfBias - 1) - krl_fp_exp_t'(!high);
+    result   = xf_round_pack(s2_sign_q, exponent, mant, guard, sticky);
   end
 
   // Hold to the operator latency
-  fp32_t [HoldStages-1:0] res_q;
+  xf_t [HoldStages-1:0] res_q;
 
   always_ff @(posedge clk_i) begin
     res_q <= {res_q[HoldStages-2:0], result};

@@ -1,4 +1,4 @@
-// FP32 sum of signed products with one rounding
+// Sum of signed xf products with one rounding
 //
 // Every product is formed exactly, aligned under the one with the largest exponent sum in a
 // window of WinW bits, and the sum is rounded once to nearest even. A product that reaches
@@ -15,12 +15,12 @@ module krl_fp_sop
     parameter bit PowerOfTwoB = 1'b0,
     parameter bit HasLow = 1'b0
 ) (
-    input  logic                 clk_i,
-    input  fp32_t [NumTerms-1:0] a_i,
-    input  fp32_t [NumTerms-1:0] b_i,
-    input  logic  [NumTerms-1:0] neg_i,
-    output fp32_t                res_o,
-    output fp32_t                res_lo_o
+    input  logic                clk_i,
+    input  xf_t  [NumTerms-1:0] a_i,
+    input  xf_t  [NumTerms-1:0] b_i,
+    input  logic [NumTerms-1:0] neg_i,
+    output xf_t                 res_o,
+    output xf_t                 res_lo_o
 );
 
   localparam int unsigned Stages = 6;
@@ -28,7 +28,7 @@ module krl_fp_sop
   // Stage 1 of every term is its own module, so that the sets with many terms
   // can be laid out as leaf modules.
   logic [NumTerms-1:0][Fp32PartW-1:0] s1_part_lo_q, s1_part_hi_q;
-  logic [NumTerms-1:0][Fp32ExpSumW-1:0] s1_exp_sum_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s1_exp_sum_q;
   logic [NumTerms-1:0][Fp32ProdZerosW-1:0] s1_zeros_q;
   logic [NumTerms-1:0] s1_sign_q, s1_nonzero_q;
 
@@ -80,7 +80,7 @@ module krl_fp_sop
     logic [NumTerms-1:0] b_fraction_set;
 
     for (genvar i = 0; i < NumTerms; i++) begin : g_term
-      assign b_fraction_set[i] = b_i[i][Fp32FracW-1:0] != '0;
+      assign b_fraction_set[i] = b_i[i][XfFracW-1:0] != '0;
     end
 
     power_of_two_b_a :

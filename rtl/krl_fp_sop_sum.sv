@@ -12,15 +12,15 @@ module krl_fp_sop_sum
     parameter int unsigned WinW = 96,
     parameter bit HasLow = 1'b0
 ) (
-    input  logic                                     clk_i,
-    input  logic  [NumTerms-1:0][     Fp32PartW-1:0] part_lo_i,
-    input  logic  [NumTerms-1:0][     Fp32PartW-1:0] part_hi_i,
-    input  logic  [NumTerms-1:0][   Fp32ExpSumW-1:0] exp_sum_i,
-    input  logic  [NumTerms-1:0][Fp32ProdZerosW-1:0] zeros_i,
-    input  logic  [NumTerms-1:0]                     sign_i,
-    input  logic  [NumTerms-1:0]                     nonzero_i,
-    output fp32_t                                    res_o,
-    output fp32_t                                    res_lo_o
+    input  logic                                    clk_i,
+    input  logic [NumTerms-1:0][     Fp32PartW-1:0] part_lo_i,
+    input  logic [NumTerms-1:0][     Fp32PartW-1:0] part_hi_i,
+    input  logic [NumTerms-1:0][     XfExpSumW-1:0] exp_sum_i,
+    input  logic [NumTerms-1:0][Fp32ProdZerosW-1:0] zeros_i,
+    input  logic [NumTerms-1:0]                     sign_i,
+    input  logic [NumTerms-1:0]                     nonzero_i,
+    output xf_t                                     res_o,
+    output xf_t                                     res_lo_o
 );
 
   localparam int unsigned ShiftW = $clog2(WinW + 1);
@@ -57,8 +57,8 @@ module krl_fp_sop_sum
   // Stage 2: full products, largest exponent and alignment
   logic [NumTerms-1:0][Fp32ProdW-1:0] product;
   logic [NumTerms-1:0] is_max;
-  logic [Fp32ExpSumW-1:0] exp_max;
-  logic [NumTerms-1:0][Fp32ExpSumW-1:0] shift_full;
+  logic [XfExpSumW-1:0] exp_max;
+  logic [NumTerms-1:0][XfExpSumW-1:0] shift_full;
 
   // The largest exponent is picked by comparing all pairs at once to keep the stage short.
   always_comb begin
@@ -79,10 +79,10 @@ module krl_fp_sop_sum
   end
 
   logic [NumTerms-1:0][Fp32ProdW-1:0] s2_product_q;
-  logic [NumTerms-1:0][Fp32ExpSumW-1:0] s2_shift_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s2_shift_q;
   logic [NumTerms-1:0][Fp32ProdZerosW-1:0] s2_zeros_q;
   logic [NumTerms-1:0] s2_sign_q, s2_nonzero_q;
-  logic [Fp32ExpSumW-1:0] s2_exp_max_q;
+  logic [XfExpSumW-1:0] s2_exp_max_q;
 
   always_ff @(posedge clk_i) begin
     s2_product_q <= product;
@@ -108,11 +108,11 @@ module krl_fp_sop_sum
       logic [  WinW-1:0] aligned;
       logic [ShiftW-1:0] shift;
       // A zero operand still yields the product of its implicit ones, so its shift saturates.
-      shift = (s2_shift_q[i] >= Fp32ExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
+      shift = (s2_shift_q[i] >= XfExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
           : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
       lost[i] = s2_nonzero_q[i] &&
-          (s2_shift_q[i] > Fp32ExpSumW'(WinW - Fp32ProdW) + Fp32ExpSumW'(s2_zeros_q[i]));
+          (s2_shift_q[i] > XfExpSumW'(WinW - Fp32ProdW) + XfExpSumW'(s2_zeros_q[i]));
       term_row[i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
       carry_count += CountW'(s2_sign_q[i] && !lost[i]);
       lost_count += CountW'(lost[i]);
@@ -160,7 +160,7 @@ module krl_fp_sop_sum
   logic [SumW-1:0] s3_row_a_q, s3_row_b_q;
   logic s3_sticky_q;
   logic [CountW-1:0] s3_lost_count_q;
-  logic [Fp32ExpSumW-1:0] s3_exp_max_q;
+  logic [XfExpSumW-1:0] s3_exp_max_q;
 
   always_ff @(posedge clk_i) begin
     s3_row_a_q <= g_csa_level[CsaLevels].rows[0];
@@ -186,7 +186,7 @@ module krl_fp_sop_sum
   logic [AbsW-1:0] s4_mag_q;
   logic s4_sign_q, s4_sticky_q;
   logic [CountW-1:0] s4_zero_span_q;
-  logic [Fp32ExpSumW-1:0] s4_exp_max_q;
+  logic [XfExpSumW-1:0] s4_exp_max_q;
 
   always_ff @(posedge clk_i) begin
     if (!negative) begin
@@ -225,30 +225,30 @@ module krl_fp_sop_sum
   krl_fp_exp_t s5_exp_q;
   logic s5_sign_q, s5_sticky_q, s5_zero_q;
 
-  // Window bit 0 weighs 2^(exp_max - WinW - 2 * Fp32Bias - 2 * Fp32FracW + Fp32ProdW).
+  // Window bit 0 weighs 2^(exp_max - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
   always_ff @(posedge clk_i) begin
     s5_norm_q <= s4_mag_q << mag_zeros;
     s5_exp_q    <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1)
-                 - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(Fp32Bias)
-                 + krl_fp_exp_t'(Fp32ProdW - 2 * Fp32FracW);
+                 - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
+                 + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
     s5_sign_q <= s4_sign_q;
     s5_sticky_q <= s4_sticky_q;
     s5_zero_q <= s4_mag_q == '0 || near_zero;
   end
 
   // Stage 6: round and pack
-  logic [Fp32MantW-1:0] mant;
+  logic [XfMantW-1:0] mant;
   logic guard, sticky;
-  fp32_t result;
+  xf_t result;
 
   always_comb begin
-    mant   = s5_norm_q[AbsW-1-:Fp32MantW];
-    guard  = s5_norm_q[AbsW-1-Fp32MantW];
-    sticky = (|s5_norm_q[AbsW-2-Fp32MantW:0]) || s5_sticky_q;
+    mant   = s5_norm_q[AbsW-1-:XfMantW];
+    guard  = s5_norm_q[AbsW-1-XfMantW];
+    sticky = (|s5_norm_q[AbsW-2-XfMantW:0]) || s5_sticky_q;
     if (s5_zero_q) begin
       result = '0;
     end else begin
-      result = fp32_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
+      result = xf_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
     end
   end
 
@@ -262,7 +262,7 @@ module krl_fp_sop_sum
   // one's complement with the bits below the window's last place cleared. That keeps the
   // residual in whole window units, as the sum itself is.
   if (HasLow) begin : g_low
-    localparam int unsigned LowW = AbsW - Fp32MantW;
+    localparam int unsigned LowW = AbsW - XfMantW;
     localparam int unsigned LowCountW = $clog2(LowW + 1);
     localparam int unsigned RoundW = LowW + 2;
 
@@ -303,30 +303,30 @@ module krl_fp_sop_sum
     always_ff @(posedge clk_i) begin
       s6_residual_q <= residual;
       s6_zeros_q    <= residual_zeros;
-      s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(Fp32MantW);
+      s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(XfMantW);
       s6_sign_q     <= s5_sign_q ^ round_up;
       s6_sticky_q   <= s5_sticky_q;
     end
 
     // A zero or flushed sum passes its own signed zero, and an infinite one gives zero.
     logic [RoundW-1:0] low_norm;
-    logic [Fp32ExpW-1:0] res_exp;
-    fp32_t low;
+    logic [XfExpW-1:0] res_exp;
+    xf_t low;
 
     always_comb begin
       low_norm = {s6_residual_q, 2'b00} << s6_zeros_q;
-      res_exp  = res_o[Fp32FracW+:Fp32ExpW];
+      res_exp  = res_o[XfFracW+:XfExpW];
       if (res_exp == '0) begin
         low = res_o;
-      end else if (res_exp == Fp32ExpMax || s6_residual_q == '0) begin
+      end else if (res_exp == XfExpMax || s6_residual_q == '0) begin
         low = '0;
       end else begin
-        low = fp32_round_pack(
+        low = xf_round_pack(
           s6_sign_q,
           s6_exp_q - krl_fp_exp_t'(s6_zeros_q),
-          low_norm[RoundW-1-:Fp32MantW],
-          low_norm[RoundW-1-Fp32MantW],
-          (|low_norm[RoundW-2-Fp32MantW:0]) || s6_sticky_q
+          low_norm[RoundW-1-:XfMantW],
+          low_norm[RoundW-1-XfMantW],
+          (|low_norm[RoundW-2-XfMantW:0]) || s6_sticky_q
         );
       end
     end

@@ -4,16 +4,16 @@ module krl_fp_sop_term
 #(
     parameter bit PowerOfTwoB = 1'b0
 ) (
-    input  logic                       clk_i,
-    input  fp32_t                      a_i,
-    input  fp32_t                      b_i,
-    input  logic                       neg_i,
-    output logic  [     Fp32PartW-1:0] part_lo_o,
-    output logic  [     Fp32PartW-1:0] part_hi_o,
-    output logic  [   Fp32ExpSumW-1:0] exp_sum_o,
-    output logic  [Fp32ProdZerosW-1:0] zeros_o,
-    output logic                       sign_o,
-    output logic                       nonzero_o
+    input  logic                      clk_i,
+    input  xf_t                       a_i,
+    input  xf_t                       b_i,
+    input  logic                      neg_i,
+    output logic [     Fp32PartW-1:0] part_lo_o,
+    output logic [     Fp32PartW-1:0] part_hi_o,
+    output logic [     XfExpSumW-1:0] exp_sum_o,
+    output logic [Fp32ProdZerosW-1:0] zeros_o,
+    output logic                      sign_o,
+    output logic                      nonzero_o
 );
 
   function automatic logic [Fp32ProdZerosW-1:0] trailing_zeros(logic [Fp32MantW-1:0] value);
@@ -30,22 +30,22 @@ module krl_fp_sop_term
   // Partial products and exponent
   logic [Fp32MantW-1:0] mant_a, mant_b;
   logic [Fp32PartW-1:0] part_lo, part_hi;
-  logic [Fp32ExpSumW-1:0] exp_sum;
+  logic [XfExpSumW-1:0] exp_sum;
   logic [Fp32ProdZerosW-1:0] zeros;
   logic sign, nonzero;
 
   always_comb begin
-    mant_a  = {1'b1, a_i[Fp32FracW-1:0]};
-    mant_b  = {1'b1, PowerOfTwoB ? Fp32FracW'(0) : b_i[Fp32FracW-1:0]};
-    nonzero = (a_i[Fp32MagW-1:Fp32FracW] != '0) && (b_i[Fp32MagW-1:Fp32FracW] != '0);
+    mant_a  = {1'b1, a_i[XfFracW-1:0]};
+    mant_b  = {1'b1, PowerOfTwoB ? XfFracW'(0) : b_i[XfFracW-1:0]};
+    nonzero = (a_i[XfMagW-1:XfFracW] != '0) && (b_i[XfMagW-1:XfFracW] != '0);
     part_lo = Fp32PartW'(mant_a * mant_b[Fp32SplitW-1:0]);
     part_hi = Fp32PartW'(mant_a * mant_b[Fp32MantW-1:Fp32SplitW]);
     exp_sum = '0;
     if (nonzero) begin
-      exp_sum = Fp32ExpSumW'(a_i[Fp32MagW-1:Fp32FracW]) + Fp32ExpSumW'(b_i[Fp32MagW-1:Fp32FracW]);
+      exp_sum = XfExpSumW'(a_i[XfMagW-1:XfFracW]) + XfExpSumW'(b_i[XfMagW-1:XfFracW]);
     end
     zeros = Fp32ProdZerosW'(trailing_zeros(mant_a)) + Fp32ProdZerosW'(trailing_zeros(mant_b));
-    sign  = a_i[Fp32W-1] ^ b_i[Fp32W-1] ^ neg_i;
+    sign  = a_i[XfW-1] ^ b_i[XfW-1] ^ neg_i;
   end
 
   always_ff @(posedge clk_i) begin

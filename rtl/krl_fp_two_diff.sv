@@ -1,9 +1,9 @@
-// Exact FP32 difference as a rounded high part and its remainder
+// Exact difference of two FP32 values as a rounded xf high part and its remainder
 //
-// hi is a - b rounded to nearest even and lo is (a - b) - hi, which is always
-// an FP32 value, so hi + lo equals a - b exactly. Operands whose exponents are
-// far apart pass through unchanged; otherwise the difference is formed exactly
-// in a 50-bit field, normalized, rounded, and the remainder is renormalized.
+// hi is a - b rounded to nearest even and lo is (a - b) - hi, both xf, so hi + lo
+// equals a - b exactly. Operands whose exponents are far apart pass through
+// unchanged; otherwise the difference is formed exactly in a 50-bit field,
+// normalized, rounded, and the remainder is renormalized.
 module krl_fp_two_diff
   import krl_pkg::*;
 #(
@@ -12,8 +12,8 @@ module krl_fp_two_diff
     input  logic  clk_i,
     input  fp32_t a_i,
     input  fp32_t b_i,
-    output fp32_t hi_o,
-    output fp32_t lo_o
+    output xf_t   hi_o,
+    output xf_t   lo_o
 );
 
   localparam int unsigned Stages = 5;
@@ -30,7 +30,7 @@ module krl_fp_two_diff
   localparam int unsigned SumCountW = $clog2(SumW + 1);
   localparam int unsigned LowW = SumW - Fp32MantW;
   localparam int unsigned LowCountW = $clog2(LowW + 1);
-  localparam int unsigned ExpCalcW = Fp32ExpW + 3;
+  localparam int unsigned ExpCalcW = XfExpW + 3;
   localparam int unsigned ShiftW = $clog2(NearGapMax + 1);
 
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
@@ -104,7 +104,7 @@ module krl_fp_two_diff
     s3_larger_q <= s2_larger_q;
     s3_smaller_q <= s2_smaller_q;
     s3_norm_q <= s2_sum_q << sum_zeros;
-    s3_exp_q   <= exp_calc_t'(s2_smaller_q[Fp32MagW-1:Fp32FracW])
+    s3_exp_q   <= exp_calc_t'(s2_smaller_q[Fp32MagW-1:Fp32FracW]) + exp_calc_t'(XfRebias)
                 + exp_calc_t'(SumW - 1 - Fp32FracW) - exp_calc_t'(sum_zeros);
     s3_zero_q <= s2_sum_q == '0;
     s3_far_q <= s2_far_q;
@@ -152,7 +152,7 @@ module krl_fp_two_diff
   logic [LowCountW-1:0] lo_zeros;
   logic [LowW-1:0] lo_norm;
   exp_calc_t lo_exp;
-  fp32_t hi, lo;
+  xf_t hi, lo;
 
   krl_fp_lzc #(
       .Width(LowW)
@@ -165,24 +165,25 @@ module krl_fp_two_diff
     lo_norm = s4_lo_mag_q << lo_zeros;
     lo_exp = s4_ref_exp_q - exp_calc_t'(Fp32MantW) - exp_calc_t'(lo_zeros);
 
-    hi = {s4_sign_q, s4_hi_exp_q[Fp32ExpW-1:0], s4_hi_frac_q};
+    hi = {s4_sign_q, s4_hi_exp_q[XfExpW-1:0], s4_hi_frac_q};
     if (lo_norm == '0 || lo_exp <= 0) begin
-      lo = {s4_lo_sign_q, {(Fp32W - 1) {1'b0}}};
+      lo = {s4_lo_sign_q, {XfMagW{1'b0}}};
     end else begin
-      lo = {s4_lo_sign_q, lo_exp[Fp32ExpW-1:0], lo_norm[LowW-2-:Fp32FracW]};
+      lo = {s4_lo_sign_q, lo_exp[XfExpW-1:0], lo_norm[LowW-2-:XfFracW]};
     end
 
+    // FP32 operands keep the saturation and flush arms out of reach.
     if (s4_far_q) begin
-      hi = s4_larger_q;
-      lo = s4_smaller_q;
+      hi = xf_from_fp32(s4_larger_q);
+      lo = xf_from_fp32(s4_smaller_q);
     end else if (s4_zero_q) begin
       hi = '0;
       lo = '0;
-    end else if (s4_hi_exp_q >= exp_calc_t'(Fp32ExpMax)) begin
-      hi = {s4_sign_q, Fp32ExpMax, {Fp32FracW{1'b0}}};
+    end else if (s4_hi_exp_q >= exp_calc_t'(XfExpMax)) begin
+      hi = {s4_sign_q, XfExpMax, {XfFracW{1'b0}}};
       lo = '0;
     end else if (s4_hi_exp_q <= 0) begin
-      hi = {s4_sign_q, {(Fp32W - 1) {1'b0}}};
+      hi = {s4_sign_q, {XfMagW{1'b0}}};
       lo = '0;
     end
   end
@@ -191,5 +192,31 @@ module krl_fp_two_diff
     hi_o <= hi;
     lo_o <= lo;
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The registers hold no result until the first operands have passed.
+  logic filled = 1'b0;
+
+  initial begin
+    repeat (Stages) @(posedge clk_i);
+    filled = 1'b1;
+  end
+
+  logic hi_zero_q, lo_zero_q;
+
+  always_ff @(posedge clk_i) begin
+    hi_zero_q <= s4_far_q ? s4_larger_q[Fp32MagW-1:Fp32FracW] == '0 : s4_zero_q;
+    lo_zero_q <= s4_far_q ? s4_smaller_q[Fp32MagW-1:Fp32FracW] == '0
+        : s4_zero_q || s4_lo_mag_q == '0;
+  end
+
+  xf_range_a :
+  assert property (@(posedge clk_i) filled |-> xf_in_range(
+      hi_o[XfMagW-1:0], hi_zero_q
+  ) && xf_in_range(
+      lo_o[XfMagW-1:0], lo_zero_q
+  ));
+`endif
 
 endmodule

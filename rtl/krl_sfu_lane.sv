@@ -1,4 +1,4 @@
-// One SFU lane: log2, reciprocal or rsqrt of |operand|, one request per clock
+// One SFU lane: log2, reciprocal or rsqrt of an xf |operand|, one request per clock
 //
 // The top mantissa bits pick a quadratic piece from the coefficient table and
 // the remaining bits t evaluate c0 + c1*t + c2*t^2 in fixed point. log2 adds
@@ -23,7 +23,7 @@ module krl_sfu_lane
 );
 
   // Unbiased exponent
-  localparam int unsigned UnbiasedW = Fp32ExpW + 1;
+  localparam int unsigned UnbiasedW = XfExpW + 1;
 
   // Table and datapath formats, matching the generator
   localparam int unsigned FuncW = 2;
@@ -32,7 +32,7 @@ module krl_sfu_lane
   localparam int unsigned Coef0W = 30;
   localparam int unsigned Coef1W = 25;
   localparam int unsigned Coef2W = 18;
-  localparam int unsigned TW = Fp32FracW - PieceW;
+  localparam int unsigned TW = XfFracW - PieceW;
   localparam int unsigned SquareW = 17;
   localparam int unsigned SumFracW = 28;
   localparam int unsigned Coef2FracW = 26;
@@ -77,12 +77,12 @@ module krl_sfu_lane
   localparam logic [SfuMantW-1:0] MantOneOut = SfuMantW'(1) << LogFracW;
 
   // Stage 1: operand fields
-  logic                        s1_valid_q;
-  krl_sfu_op_e                 s1_op_q;
-  logic                        s1_zero_q;
-  logic                        s1_inf_q;
-  logic        [ Fp32ExpW-1:0] s1_exp_q;
-  logic        [Fp32FracW-1:0] s1_mant_q;
+  logic                      s1_valid_q;
+  krl_sfu_op_e               s1_op_q;
+  logic                      s1_zero_q;
+  logic                      s1_inf_q;
+  logic        [ XfExpW-1:0] s1_exp_q;
+  logic        [XfFracW-1:0] s1_mant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,14 +92,13 @@ module krl_sfu_lane
     end
   end
 
-  // Denormals count as zero and NaN as infinity
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
       s1_op_q   <= served_op(req_i.op);
-      s1_zero_q <= req_i.operand[Fp32W-2-:Fp32ExpW] == '0;
-      s1_inf_q  <= &req_i.operand[Fp32W-2-:Fp32ExpW];
-      s1_exp_q  <= req_i.operand[Fp32W-2-:Fp32ExpW];
-      s1_mant_q <= req_i.operand[Fp32FracW-1:0];
+      s1_zero_q <= req_i.operand[XfW-2-:XfExpW] == '0;
+      s1_inf_q  <= &req_i.operand[XfW-2-:XfExpW];
+      s1_exp_q  <= req_i.operand[XfW-2-:XfExpW];
+      s1_mant_q <= req_i.operand[XfFracW-1:0];
     end
   end
 
@@ -117,10 +116,10 @@ module krl_sfu_lane
   logic signed [   Coef1W-1:0] coef1;
   logic signed [   Coef2W-1:0] coef2;
 
-  assign unbiased = $signed({1'b0, s1_exp_q}) - UnbiasedW'(Fp32Bias);
+  assign unbiased = $signed({1'b0, s1_exp_q}) - UnbiasedW'(XfBias);
   assign t_value  = s1_mant_q[TW-1:0];
   assign t_square = t_value * t_value;
-  assign index    = {func, s1_mant_q[Fp32FracW-1-:PieceW]};
+  assign index    = {func, s1_mant_q[XfFracW-1-:PieceW]};
 
   always_comb begin
     unique case (s1_op_q)
@@ -276,9 +275,10 @@ module krl_sfu_lane
     rsp_d.is_zero = s4_zero_q;
     rsp_d.is_inf  = s4_inf_q;
     if (s4_op_q == KrlSfuLog2) begin
+      // The top binade's log2 can round up to 1024, beyond s10.20, so it saturates.
       if (s4_zero_q) begin
         rsp_d.log2 = LogMin;
-      end else if (s4_inf_q) begin
+      end else if (s4_inf_q || (log_value[LogW-1] && !s4_exp_q[SfuExpW-1])) begin
         rsp_d.log2 = LogMax;
       end else begin
         rsp_d.log2 = log_value;
@@ -337,6 +337,11 @@ module krl_sfu_lane
   mant_piece_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s4_valid_q && s4_op_q != KrlSfuLog2 |-> s4_piece_q >= MantOne - 1 && s4_piece_q <= MantTwo);
+  // A reciprocal or rsqrt of a finite nonzero operand must fit an xf
+  xf_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s4_valid_q && s4_op_q != KrlSfuLog2 && !s4_zero_q && !s4_inf_q |->
+      exp_value > -sfu_exp_t'(XfBias) && exp_value < sfu_exp_t'(XfExpMax) - sfu_exp_t'(XfBias));
 `endif
 
 endmodule

@@ -1,17 +1,17 @@
-// FP32 product cover points: round and pack outcomes
+// Product cover points and range check: round and pack outcomes
 module krl_fp_mul_cover
   import krl_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        operand_valid,
-    input logic                        sign,
-    input logic                        zero_operand,
-    input krl_fp_exp_t                 exponent,
-    input logic        [Fp32MantW-1:0] mant,
-    input logic                        guard,
-    input logic                        sticky,
-    input fp32_t                       result
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      operand_valid,
+    input logic                      sign,
+    input logic                      zero_operand,
+    input krl_fp_exp_t               exponent,
+    input logic        [XfMantW-1:0] mant,
+    input logic                      guard,
+    input logic                      sticky,
+    input xf_t                       result
 );
 
   // Operands reach the pack step two cycles after they are presented
@@ -31,25 +31,22 @@ module krl_fp_mul_cover
 
   logic round_up, carry;
   krl_fp_exp_t exp_rounded;
-  fp32_t infinity, signed_zero, carried;
+  xf_t carried;
 
   assign round_up    = guard && (sticky || mant[0]);
   assign carry       = round_up && (&mant);
   assign exp_rounded = exponent + krl_fp_exp_t'(carry);
-  assign infinity    = {sign, Fp32ExpMax, {Fp32FracW{1'b0}}};
-  assign signed_zero = {sign, {(Fp32W - 1) {1'b0}}};
-  assign carried     = {sign, exp_rounded[Fp32ExpW-1:0], {Fp32FracW{1'b0}}};
+  assign carried     = {sign, exp_rounded[XfExpW-1:0], {XfFracW{1'b0}}};
 
-  // A zero operand flushes too, so the flush point asks for two nonzero operands.
-  saturate_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    pack_valid && exp_rounded >= krl_fp_exp_t'(Fp32ExpMax) && result == infinity);
-  flush_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    pack_valid && !zero_operand && exp_rounded <= 0 && result == signed_zero);
   carry_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    pack_valid && carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(Fp32ExpMax)
+    pack_valid && carry && exp_rounded > 0 && exp_rounded < krl_fp_exp_t'(XfExpMax)
       && result == carried);
+
+  // A hit's products are never flushed or saturated, and only a zero operand packs as zero.
+  xf_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pack_valid |-> xf_in_range(
+      result[XfMagW-1:0], zero_operand
+  ));
 
 endmodule
