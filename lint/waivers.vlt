@@ -11,3 +11,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/krl_pkg.sv" -match "*'KrlCfg*"
 
 // Only the sums whose result is carried as a high and low pair read the low part
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'res_lo_o'*"
+
+// The testbenches take the FP32 one from the package, and the design uses XfOne
+lint_off -rule UNUSEDPARAM -file "*rtl/krl_pkg.sv" -match "*'Fp32One'*"
+
+// The range check of a packed result reads only the exponent of its magnitude
+lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_pkg.sv" -match "*function variable*'magnitude'*"

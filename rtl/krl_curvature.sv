@@ -27,8 +27,8 @@ module krl_curvature
 
     input logic                             in_valid_i,
     input logic  [NumVerts-1:0][2*OctW-1:0] nrm_i,
-    input fp32_t [ NumAxes-1:0]             q1_i,
-    input fp32_t [ NumAxes-1:0]             q2_i,
+    input xf_t   [ NumAxes-1:0]             q1_i,
+    input xf_t   [ NumAxes-1:0]             q2_i,
     input fp32_t [ NumAxes-1:0]             dir_i,
     input fp32_t                            gamma_i,
 
@@ -45,10 +45,10 @@ module krl_curvature
   localparam int unsigned DiffCountW = $clog2(DiffMagW + 1);
   localparam int unsigned SquareW = 2 * MagW;
   localparam int unsigned NormW = SquareW;
-  localparam int unsigned NormLowW = NormW - Fp32FracW - 1;
+  localparam int unsigned NormLowW = NormW - XfFracW - 1;
   localparam int unsigned RootW = SfuMantW;
   localparam int unsigned RootSqW = 2 * RootW;
-  localparam int unsigned RootLowW = RootSqW - Fp32FracW - 1;
+  localparam int unsigned RootLowW = RootSqW - XfFracW - 1;
   localparam int unsigned ExpCalcW = SfuExpW + 2;
   localparam int unsigned DotTerms = NumAxes;
   localparam int unsigned DotWinW = 64;
@@ -94,8 +94,8 @@ module krl_curvature
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
 
   typedef struct packed {
-    fp32_t [NumAxes-1:0] q1;
-    fp32_t [NumAxes-1:0] q2;
+    xf_t [NumAxes-1:0]   q1;
+    xf_t [NumAxes-1:0]   q2;
     fp32_t [NumAxes-1:0] dir;
   } early_t;
 
@@ -105,27 +105,37 @@ module krl_curvature
   } late_t;
 
   typedef struct packed {
-    fp32_t hi;
-    fp32_t lo;
+    xf_t hi;
+    xf_t lo;
   } split_t;
 
   // Operands of the final sum that are ready when s1 and s2 arrive
   typedef struct packed {
-    fp32_t [NumVerts-1:0] root;
-    fp32_t [1:0]          diff_dot;
-    fp32_t [1:0]          base_dot;
+    xf_t [NumVerts-1:0] root;
+    xf_t [1:0]          diff_dot;
+    xf_t [1:0]          base_dot;
   } term_t;
 
-  // Integer to FP32, for values whose leading one is known to lie within Width bits
-  function automatic fp32_t int_to_fp(logic [31:0] value, int unsigned count, exp_calc_t weight);
-    logic [Fp32FracW-1:0] fraction;
-    logic [ Fp32ExpW-1:0] exponent;
+  // Integer to xf, for values whose leading one is known to lie within Width bits
+  function automatic xf_t int_to_xf(logic [31:0] value, int unsigned count, exp_calc_t weight);
+    logic [XfFracW-1:0] fraction;
+    logic [ XfExpW-1:0] exponent;
     if (value == '0) begin
       return '0;
     end
-    fraction = Fp32FracW'((value << (32 - 1 - count)) >> (32 - 1 - Fp32FracW));
-    exponent = Fp32ExpW'(weight + exp_calc_t'(count) + exp_calc_t'(Fp32Bias));
+    fraction = XfFracW'((value << (32 - 1 - count)) >> (32 - 1 - XfFracW));
+    exponent = XfExpW'(weight + exp_calc_t'(count) + exp_calc_t'(XfBias));
     return {1'b0, exponent, fraction};
+  endfunction
+
+  typedef xf_t [NumAxes-1:0] xf_vec_t;
+
+  function automatic xf_vec_t dir_to_xf(fp32_t [NumAxes-1:0] dir);
+    xf_vec_t result;
+    for (int k = 0; k < NumAxes; k++) begin
+      result[k] = xf_from_fp32(dir[k]);
+    end
+    return result;
   endfunction
 
   function automatic int unsigned lead_index(logic [31:0] value);
@@ -180,8 +190,8 @@ module krl_curvature
     );
   end
 
-  // Components to FP32, the squares of the length, and the exact differences mj - m0
-  fp32_t [NumVerts-1:0][NumAxes-1:0] m_fp_q;
+  // Components to xf, the squares of the length, and the exact differences mj - m0
+  xf_t [NumVerts-1:0][NumAxes-1:0] m_xf_q;
   logic [NumVerts-1:0][NumAxes-1:0][SquareW-1:0] square_q;
   logic signed [1:0][NumAxes-1:0][DiffW-1:0] diff_q;
 
@@ -189,7 +199,7 @@ module krl_curvature
     for (genvar j = 0; j < NumAxes; j++) begin : g_axis
       logic [MagCountW-1:0] zeros;
       logic [MagW-2:0] shifted;
-      logic [Fp32ExpW-1:0] exponent;
+      logic [XfExpW-1:0] exponent;
 
       krl_fp_lzc #(
           .Width(MagW)
@@ -199,13 +209,13 @@ module krl_curvature
       );
 
       assign shifted  = (MagW - 1)'(mag[k][j] << zeros);
-      assign exponent = Fp32ExpW'(Fp32Bias + MagW - 1) - Fp32ExpW'(zeros);
+      assign exponent = XfExpW'(XfBias + MagW - 1) - XfExpW'(zeros);
 
       always_ff @(posedge clk_i) begin
         if (mag[k][j] == '0) begin
-          m_fp_q[k][j] <= '0;
+          m_xf_q[k][j] <= '0;
         end else begin
-          m_fp_q[k][j] <= {sign[k][j], exponent, shifted, {(Fp32FracW - MagW + 1) {1'b0}}};
+          m_xf_q[k][j] <= {sign[k][j], exponent, shifted, {(XfFracW - MagW + 1) {1'b0}}};
         end
         square_q[k][j] <= mag[k][j] * mag[k][j];
       end
@@ -224,14 +234,14 @@ module krl_curvature
     end
   end
 
-  fp32_t [1:0][NumAxes-1:0] diff_fp_q;
+  xf_t [1:0][NumAxes-1:0] diff_xf_q;
 
   for (genvar k = 0; k < 2; k++) begin : g_diff
     for (genvar j = 0; j < NumAxes; j++) begin : g_axis
       logic [  DiffMagW-1:0] magnitude;
       logic [DiffCountW-1:0] zeros;
       logic [  DiffMagW-2:0] shifted;
-      logic [  Fp32ExpW-1:0] exponent;
+      logic [    XfExpW-1:0] exponent;
 
       assign magnitude = diff_q[k][j][DiffW-1] ? DiffMagW'(-diff_q[k][j]) : DiffMagW'(diff_q[k][j]);
 
@@ -243,14 +253,14 @@ module krl_curvature
       );
 
       assign shifted  = (DiffMagW - 1)'(magnitude << zeros);
-      assign exponent = Fp32ExpW'(Fp32Bias + DiffMagW - 1) - Fp32ExpW'(zeros);
+      assign exponent = XfExpW'(XfBias + DiffMagW - 1) - XfExpW'(zeros);
 
       always_ff @(posedge clk_i) begin
         if (magnitude == '0) begin
-          diff_fp_q[k][j] <= '0;
+          diff_xf_q[k][j] <= '0;
         end else begin
-          diff_fp_q[k][j] <= {
-            diff_q[k][j][DiffW-1], exponent, shifted, {(Fp32FracW - DiffMagW + 1) {1'b0}}
+          diff_xf_q[k][j] <= {
+            diff_q[k][j][DiffW-1], exponent, shifted, {(XfFracW - DiffMagW + 1) {1'b0}}
           };
         end
       end
@@ -260,7 +270,7 @@ module krl_curvature
   // m.m lies in [32767^2 / 3, 32767^2], so its leading one is bit 28 or 29. The
   // rsqrt operand keeps the top 24 bits, and the rest is kept for the Newton step.
   logic [NumVerts-1:0][NormW-1:0] length_q;
-  split_t [NumVerts-1:0] length_fp_q;
+  split_t [NumVerts-1:0] length_xf_q;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumVerts; k++) begin
@@ -271,17 +281,13 @@ module krl_curvature
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumVerts; k++) begin
       if (length_q[k][NormW-1]) begin
-        length_fp_q[k].hi <= {
-          1'b0, Fp32ExpW'(Fp32Bias + NormW - 1), length_q[k][NormW-2-:Fp32FracW]
-        };
-        length_fp_q[k].lo <= int_to_fp(
+        length_xf_q[k].hi <= {1'b0, XfExpW'(XfBias + NormW - 1), length_q[k][NormW-2-:XfFracW]};
+        length_xf_q[k].lo <= int_to_xf(
             32'(length_q[k][NormLowW-1:0]), lead_index(32'(length_q[k][NormLowW-1:0])), '0
         );
       end else begin
-        length_fp_q[k].hi <= {
-          1'b0, Fp32ExpW'(Fp32Bias + NormW - 2), length_q[k][NormW-3-:Fp32FracW]
-        };
-        length_fp_q[k].lo <= int_to_fp(
+        length_xf_q[k].hi <= {1'b0, XfExpW'(XfBias + NormW - 2), length_q[k][NormW-3-:XfFracW]};
+        length_xf_q[k].lo <= int_to_xf(
             32'(length_q[k][NormLowW-2:0]), lead_index(32'(length_q[k][NormLowW-2:0])), '0
         );
       end
@@ -292,7 +298,7 @@ module krl_curvature
 
   always_ff @(posedge clk_i) begin
     if (!phase_i) begin
-      length_line_q <= {length_line_q[LengthSlot-1:0], length_fp_q};
+      length_line_q <= {length_line_q[LengthSlot-1:0], length_xf_q};
     end
   end
 
@@ -301,26 +307,24 @@ module krl_curvature
     sfu_req_o = '0;
     sfu_req_o[LaneA].valid = valid_q[RsqrtCycle] || valid_q[RsqrtCycle+1];
     sfu_req_o[LaneA].op = KrlSfuRsqrt;
-    sfu_req_o[LaneA].operand = valid_q[RsqrtCycle] ? length_fp_q[0].hi : length_fp_q[1].hi;
+    sfu_req_o[LaneA].operand = valid_q[RsqrtCycle] ? length_xf_q[0].hi : length_xf_q[1].hi;
     sfu_req_o[LaneB].valid = valid_q[RsqrtCycle+1];
     sfu_req_o[LaneB].op = KrlSfuRsqrt;
-    sfu_req_o[LaneB].operand = length_fp_q[2].hi;
+    sfu_req_o[LaneB].operand = length_xf_q[2].hi;
   end
 
-  // The lengths are far inside the FP32 range, so the packing needs no checks.
-  function automatic fp32_t rsqrt_fp(logic signed [SfuExpW-1:0] exponent,
-                                     logic [LogFracW-1:0] fraction);
-    return {
-      1'b0, Fp32ExpW'(exponent + SfuExpW'(Fp32Bias)), fraction, {(Fp32FracW - LogFracW) {1'b0}}
-    };
+  // The lengths are far inside the xf range, so the packing needs no checks.
+  function automatic xf_t rsqrt_xf(logic signed [SfuExpW-1:0] exponent,
+                                   logic [LogFracW-1:0] fraction);
+    return {1'b0, XfExpW'(exponent + SfuExpW'(XfBias)), fraction, {(XfFracW - LogFracW) {1'b0}}};
   endfunction
 
-  fp32_t root_a, root_b;
+  xf_t root_a, root_b;
 
-  assign root_a = rsqrt_fp(sfu_rsp_i[LaneA].exp, sfu_rsp_i[LaneA].mant[LogFracW-1:0]);
-  assign root_b = rsqrt_fp(sfu_rsp_i[LaneB].exp, sfu_rsp_i[LaneB].mant[LogFracW-1:0]);
+  assign root_a = rsqrt_xf(sfu_rsp_i[LaneA].exp, sfu_rsp_i[LaneA].mant[LogFracW-1:0]);
+  assign root_b = rsqrt_xf(sfu_rsp_i[LaneB].exp, sfu_rsp_i[LaneB].mant[LogFracW-1:0]);
 
-  // s^2 exactly, as a high and a low FP32 part
+  // s^2 exactly, as a high and a low xf part
   logic [RootSqW-1:0] root_sq_a_q, root_sq_b_q;
   exp_calc_t root_exp_a_q, root_exp_b_q;
 
@@ -336,29 +340,29 @@ module krl_curvature
     logic [31:0] low;
     if (square[RootSqW-1]) begin
       result.hi = {
-        1'b0, Fp32ExpW'(weight + exp_calc_t'(RootSqW - 1 + Fp32Bias)), square[RootSqW-2-:Fp32FracW]
+        1'b0, XfExpW'(weight + exp_calc_t'(RootSqW - 1 + XfBias)), square[RootSqW-2-:XfFracW]
       };
       low = 32'(square[RootLowW-1:0]);
     end else begin
       result.hi = {
-        1'b0, Fp32ExpW'(weight + exp_calc_t'(RootSqW - 2 + Fp32Bias)), square[RootSqW-3-:Fp32FracW]
+        1'b0, XfExpW'(weight + exp_calc_t'(RootSqW - 2 + XfBias)), square[RootSqW-3-:XfFracW]
       };
       low = 32'(square[RootLowW-2:0]);
     end
-    result.lo = int_to_fp(low, lead_index(low), weight);
+    result.lo = int_to_xf(low, lead_index(low), weight);
     return result;
   endfunction
 
-  split_t root_sq_a_fp_q, root_sq_b_fp_q;
+  split_t root_sq_a_xf_q, root_sq_b_xf_q;
 
   always_ff @(posedge clk_i) begin
-    root_sq_a_fp_q <= split_square(root_sq_a_q, root_exp_a_q);
-    root_sq_b_fp_q <= split_square(root_sq_b_q, root_exp_b_q);
+    root_sq_a_xf_q <= split_square(root_sq_a_q, root_exp_a_q);
+    root_sq_b_xf_q <= split_square(root_sq_b_q, root_exp_b_q);
   end
 
   // Newton residuals r = 1 - (m.m) s^2, exact before one rounding: r0 odd, r1 and r2 even
   split_t newton_length_a, newton_length_b;
-  fp32_t residual_a, residual_b;
+  xf_t residual_a, residual_b;
 
   assign newton_length_a = phase_i ? length_line_q[LengthSlot][0] : length_line_q[LengthSlot][1];
   assign newton_length_b = length_line_q[LengthSlot][2];
@@ -369,10 +373,8 @@ module krl_curvature
       .Latency (SopLat)
   ) u_newton_a (
       .clk_i(clk_i),
-      .a_i({
-        Fp32One, newton_length_a.hi, newton_length_a.hi, newton_length_a.lo, newton_length_a.lo
-      }),
-      .b_i({Fp32One, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo, root_sq_a_fp_q.hi, root_sq_a_fp_q.lo}),
+      .a_i({XfOne, newton_length_a.hi, newton_length_a.hi, newton_length_a.lo, newton_length_a.lo}),
+      .b_i({XfOne, root_sq_a_xf_q.hi, root_sq_a_xf_q.lo, root_sq_a_xf_q.hi, root_sq_a_xf_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_a),
       .res_lo_o()
@@ -384,32 +386,27 @@ module krl_curvature
       .Latency (SopLat)
   ) u_newton_b (
       .clk_i(clk_i),
-      .a_i({
-        Fp32One, newton_length_b.hi, newton_length_b.hi, newton_length_b.lo, newton_length_b.lo
-      }),
-      .b_i({Fp32One, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo, root_sq_b_fp_q.hi, root_sq_b_fp_q.lo}),
+      .a_i({XfOne, newton_length_b.hi, newton_length_b.hi, newton_length_b.lo, newton_length_b.lo}),
+      .b_i({XfOne, root_sq_b_xf_q.hi, root_sq_b_xf_q.lo, root_sq_b_xf_q.hi, root_sq_b_xf_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_b),
       .res_lo_o()
   );
 
   // Dots: m0.q1, m0.q2, m0.d and m1.d on even cycles, (m1 - m0).q1, (m2 - m0).q2 and m2.d on odd
-  fp32_t [NumDots-1:0][DotTerms-1:0] dot_a, dot_b;
-  fp32_t [NumDots-1:0] dot_res;
-  fp32_t [NumDots-1:0] base_dot_q;
-  fp32_t [NumDots-1:0] diff_dot_q;
+  xf_t [NumDots-1:0][DotTerms-1:0] dot_a, dot_b;
+  xf_t [NumDots-1:0] dot_res;
+  xf_t [NumDots-1:0] base_dot_q;
+  xf_t [NumDots-1:0] diff_dot_q;
+  xf_vec_t dir_xf;
 
   always_comb begin
+    dir_xf = dir_to_xf(early_q[EarlySlot].dir);
+    dot_b  = {dir_xf, dir_xf, early_q[EarlySlot].q2, early_q[EarlySlot].q1};
     if (!phase_i) begin
-      dot_a = {m_fp_q[1], m_fp_q[0], m_fp_q[0], m_fp_q[0]};
-      dot_b = {
-        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
-      };
+      dot_a = {m_xf_q[1], m_xf_q[0], m_xf_q[0], m_xf_q[0]};
     end else begin
-      dot_a = {{NumAxes{32'h0}}, m_fp_q[2], diff_fp_q[1], diff_fp_q[0]};
-      dot_b = {
-        early_q[EarlySlot].dir, early_q[EarlySlot].dir, early_q[EarlySlot].q2, early_q[EarlySlot].q1
-      };
+      dot_a = {{NumAxes{XfW'(0)}}, m_xf_q[2], diff_xf_q[1], diff_xf_q[0]};
     end
   end
 
@@ -437,8 +434,8 @@ module krl_curvature
   end
 
   // Scaled dots s0 C1 and s0 C2 on odd cycles, s1 C1 and s2 C2 on even cycles
-  fp32_t root0_q;
-  fp32_t [1:0] scaled_res, scaled0_q;
+  xf_t root0_q;
+  xf_t [1:0] scaled_res, scaled0_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[Root0Cycle]) begin
@@ -459,7 +456,7 @@ module krl_curvature
   end
 
   // Facing test
-  fp32_t facing;
+  xf_t facing;
 
   krl_fp_sop #(
       .NumTerms(DotTerms),
@@ -477,9 +474,9 @@ module krl_curvature
   // Operand lines up to the final sum
   term_t term_in;
   term_t [TermSlot:0] term_q;
-  fp32_t [3:0] scaled_q;
+  xf_t [3:0] scaled_q;
   logic facing_q;
-  fp32_t residual0_q;
+  xf_t residual0_q;
 
   assign term_in = '{
           root: {root_b, root_a, root0_q},
@@ -494,26 +491,26 @@ module krl_curvature
     end else begin
       term_q   <= {term_q[TermSlot-1:0], term_in};
       scaled_q <= {scaled_res, scaled0_q};
-      facing_q <= !facing[Fp32W-1] && facing[Fp32W-2:0] != '0;
+      facing_q <= !facing[XfW-1] && facing[XfMagW-1:0] != '0;
     end
   end
 
   // r / 2, exact for every nonzero residual the rsqrt error can leave
-  function automatic fp32_t half(fp32_t value);
-    if (value[Fp32MagW-1:Fp32FracW] <= Fp32ExpW'(1)) begin
+  function automatic xf_t half(xf_t value);
+    if (value[XfMagW-1:XfFracW] <= XfExpW'(1)) begin
       return '0;
     end
-    return {value[Fp32W-1], value[Fp32MagW-1:Fp32FracW] - 1'b1, value[Fp32FracW-1:0]};
+    return {value[XfW-1], value[XfMagW-1:XfFracW] - 1'b1, value[XfFracW-1:0]};
   endfunction
 
   // gamma +/- (s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
   //            + (r1 / 2) s1 C1 - (r0 / 2) s0 C1 + (r2 / 2) s2 C2 - (r0 / 2) s0 C2)
   term_t term;
-  fp32_t [3:0] scaled;
-  fp32_t half0, half1, half2;
-  fp32_t [SumTerms-1:0] sum_a, sum_b;
+  xf_t [3:0] scaled;
+  xf_t half0, half1, half2;
+  xf_t [SumTerms-1:0] sum_a, sum_b;
   logic [SumTerms-1:0] sum_neg;
-  fp32_t sum;
+  xf_t sum;
 
   assign term = term_q[TermSlot];
   assign scaled = scaled_q;
@@ -523,7 +520,7 @@ module krl_curvature
 
   // scaled holds {s2 C2, s1 C1, s0 C2, s0 C1}
   assign sum_a = {
-    late_q[GammaSumSlot].gamma,
+    xf_from_fp32(late_q[GammaSumSlot].gamma),
     term.root[1],
     term.root[2],
     term.root[1],
@@ -536,7 +533,7 @@ module krl_curvature
     half0
   };
   assign sum_b = {
-    Fp32One,
+    XfOne,
     term.diff_dot[0],
     term.diff_dot[1],
     term.base_dot[0],
@@ -569,11 +566,12 @@ module krl_curvature
 
   assign late_out = late_q[GammaOutSlot];
 
+  // The sum is rounded to FP32 here, so it can overflow to an infinity or flush to a zero.
   always_comb begin
-    if (late_out.equal || (sum[Fp32W-2:0] == '0 && late_out.gamma[Fp32W-2:0] == '0)) begin
+    if (late_out.equal || (sum[XfMagW-1:0] == '0 && late_out.gamma[Fp32W-2:0] == '0)) begin
       gamma_out_o = late_out.gamma;
     end else begin
-      gamma_out_o = sum;
+      gamma_out_o = xf_to_fp32(sum);
     end
   end
 

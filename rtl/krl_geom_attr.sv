@@ -1,7 +1,7 @@
 // Attribute phase of the triangle geometry
 //
-// We screen the record's UV values and form A_uv from exact UV edges with one
-// rounding, as the position phase does for c, while W * H is converted to FP32
+// We screen the record's UV values and form A_uv in xf from exact UV edges with
+// one rounding, as the position phase does for c, while W * H is converted to xf
 // beside it. One SFU lane returns log2|A_uv| and log2(W * H), and the curvature
 // term and the major axis share the other lanes. Hits arrive on odd cycles and
 // leave after a fixed latency, which the curvature build lengthens for its
@@ -41,8 +41,8 @@ module krl_geom_attr
   localparam int unsigned SizeW = ExtentW + 1;
   localparam int unsigned AreaW = 2 * SizeW;
   localparam int unsigned AreaCountW = $clog2(AreaW + 1);
-  localparam int unsigned AreaLowW = AreaW - Fp32MantW;
-  localparam int unsigned ExpCalcW = Fp32ExpW + 2;
+  localparam int unsigned AreaLowW = AreaW - XfMantW;
+  localparam int unsigned ExpCalcW = XfExpW + 2;
 
   // Schedule in cycles after the hit is presented
   localparam int unsigned DiffLat = 5;
@@ -142,7 +142,7 @@ module krl_geom_attr
   end
 
   // UV edges: first edge on odd cycles, second on even cycles
-  krl_fp_pair_t edge_u, edge_v, edge1_u_q, edge1_v_q;
+  krl_xf_pair_t edge_u, edge_v, edge1_u_q, edge1_v_q;
 
   krl_fp_two_diff #(
       .Latency(DiffLat)
@@ -173,7 +173,7 @@ module krl_geom_attr
 
   // A_uv = du1 * dv2 - du2 * dv1
   krl_cross_terms_t auv_terms;
-  fp32_t auv;
+  xf_t auv;
 
   assign auv_terms = cross_terms(edge1_u_q, edge_v, edge_u, edge1_v_q);
 
@@ -190,12 +190,12 @@ module krl_geom_attr
       .res_lo_o()
   );
 
-  // W * H, exact, then rounded to FP32
+  // W * H, exact, then rounded to xf
   logic [AreaW-1:0] area_q;
   logic [AreaCountW-1:0] area_zeros;
   logic [AreaW-1:0] area_norm_q;
   exp_calc_t area_exp_q;
-  fp32_t area_fp_q;
+  xf_t area_xf_q;
 
   always_ff @(posedge clk_i) begin
     area_q <= size_q[SizeSlot].width * size_q[SizeSlot].height;
@@ -210,25 +210,25 @@ module krl_geom_attr
 
   always_ff @(posedge clk_i) begin
     area_norm_q <= area_q << area_zeros;
-    area_exp_q  <= exp_calc_t'(Fp32Bias + AreaW - 1) - exp_calc_t'(area_zeros);
+    area_exp_q  <= exp_calc_t'(XfBias + AreaW - 1) - exp_calc_t'(area_zeros);
   end
 
-  logic [Fp32MantW-1:0] area_mant;
+  logic [XfMantW-1:0] area_mant;
   logic area_round_up;
-  logic [Fp32MantW:0] area_rounded;
+  logic [XfMantW:0] area_rounded;
 
   always_comb begin
-    area_mant = area_norm_q[AreaW-1-:Fp32MantW];
+    area_mant = area_norm_q[AreaW-1-:XfMantW];
     area_round_up = area_norm_q[AreaLowW-1] && ((|area_norm_q[AreaLowW-2:0]) || area_mant[0]);
-    area_rounded = {1'b0, area_mant} + (Fp32MantW + 1)'(area_round_up);
+    area_rounded = {1'b0, area_mant} + (XfMantW + 1)'(area_round_up);
   end
 
   // Extents are at least one, so the product is never zero.
   always_ff @(posedge clk_i) begin
-    if (area_rounded[Fp32MantW]) begin
-      area_fp_q <= {1'b0, Fp32ExpW'(area_exp_q + 1'b1), {Fp32FracW{1'b0}}};
+    if (area_rounded[XfMantW]) begin
+      area_xf_q <= {1'b0, XfExpW'(area_exp_q + 1'b1), {XfFracW{1'b0}}};
     end else begin
-      area_fp_q <= {1'b0, area_exp_q[Fp32ExpW-1:0], area_rounded[Fp32FracW-1:0]};
+      area_xf_q <= {1'b0, area_exp_q[XfExpW-1:0], area_rounded[XfFracW-1:0]};
     end
   end
 
@@ -237,7 +237,14 @@ module krl_geom_attr
     sfu_req_o[0] = '0;
     sfu_req_o[0].valid = valid_q[WhLogCycle] || valid_q[AuvLogCycle];
     sfu_req_o[0].op = KrlSfuLog2;
-    sfu_req_o[0].operand = phase_i ? auv : area_fp_q;
+    sfu_req_o[0].operand = phase_i ? auv : area_xf_q;
+  end
+
+  // |A_uv| below 2^-126 counts as zero, by an exponent compare beside the log request
+  logic [SfuLat-1:0] auv_below_q;
+
+  always_ff @(posedge clk_i) begin
+    auv_below_q <= {auv_below_q[SfuLat-2:0], xf_below_fp32(auv[XfFracW+:XfExpW])};
   end
 
   krl_log_t log_wh_q;
@@ -329,7 +336,7 @@ module krl_geom_attr
   always_comb begin
     base_row          = '0;
     base_row.log_auv  = sfu_rsp_i[0].log2;
-    base_row.auv_zero = sfu_rsp_i[0].is_zero;
+    base_row.auv_zero = auv_below_q[SfuLat-1];
     base_row.log_wh   = log_wh_q;
     base_row.axis_u   = axis_u;
     base_row.axis_v   = axis_v;
@@ -367,9 +374,10 @@ module krl_geom_attr
                   in_i.cone.axis_b1, in_i.cone.axis_b2, in_i.cone.axis_b1_lo,
                   in_i.cone.axis_b2_lo, curv_req, axis_req};
     for (int l = 0; l < Lanes; l++) begin
-      unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
+      unused_in ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_zero, sfu_rsp_i[l].is_inf,
+                     sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
       if (l > 0) begin
-        unused_in ^= ^{sfu_rsp_i[l].is_zero, sfu_rsp_i[l].log2};
+        unused_in ^= ^sfu_rsp_i[l].log2;
       end
     end
   end

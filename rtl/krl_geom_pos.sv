@@ -3,8 +3,9 @@
 // We take the edges as exact high and low pairs, form each cross-product
 // component from the exact partial products with one rounding, then c.c, c.d,
 // d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
-// lanes. The direction is first scaled by a power of two, which no result
-// depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
+// lanes. Everything after the edges is in xf, whose exponent holds every
+// intermediate of a screened hit. The direction is first scaled by a power of
+// two, which no result depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
 // third lane, and the anisotropic build adds the barycentric weights of the
 // projected direction. Hits arrive on even cycles, so every operator serves one
 // operation on each phase and the phase has a fixed latency with no stall.
@@ -71,15 +72,15 @@ module krl_geom_pos
   localparam int unsigned CurvLatency = FqCycle + SopLat + 2;
 
   // Anisotropy: u = d x e2 and v = e1 x d beside the cross product, then the low parts of
-  // u, v and c, then B1 = u.c, B2 = v.c and a scale
+  // u, v and c, then B1 = u.c and B2 = v.c
   localparam int unsigned SideCycle = CrossCycle;
   localparam int unsigned EdgeLineCycle = SideCycle + 1;
   localparam int unsigned ResidueCycle = SideCycle + SopLat;
   localparam int unsigned WeightCycle = ResidueCycle + SopLat + 1;
-  localparam int unsigned ScaleCycle = WeightCycle + SopLat + 1;
+  localparam int unsigned HoldCycle = WeightCycle + SopLat + 1;
   // The logarithm line needs two slots once a feature lengthens the phase, so the axis
   // weights wait one hit longer than they must.
-  localparam int unsigned AxisLatency = ScaleCycle + 3;
+  localparam int unsigned AxisLatency = HoldCycle + 3;
 
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
     return a > b ? a : b;
@@ -135,7 +136,7 @@ module krl_geom_pos
   end
 
   // Edges: e1 on odd cycles, e2 on even cycles
-  krl_fp_pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
+  krl_xf_pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
 
   for (genvar k = 0; k < NumAxes; k++) begin : g_edge
     krl_fp_two_diff #(
@@ -158,9 +159,9 @@ module krl_geom_pos
   end
 
   // Cross products: cx then cy on one operator, cz then w_hit on the other
-  krl_fp_pair_t [NumAxes-1:0] edge2;
+  krl_xf_pair_t [NumAxes-1:0] edge2;
   krl_cross_terms_t cross_xy, cross_zw;
-  fp32_t cross_xy_res, cross_zw_res;
+  xf_t cross_xy_res, cross_zw_res;
 
   always_comb begin
     edge2 = phase_i ? edge_now : edge2_q;
@@ -170,8 +171,8 @@ module krl_geom_pos
     end else begin
       cross_xy = cross_terms(edge1_q[AxisZ], edge2[AxisX], edge1_q[AxisX], edge2[AxisZ]);
       cross_zw = '0;
-      cross_zw.a[1:0] = {in_q.gamma, in_q.w};
-      cross_zw.b[1:0] = {in_q.t, Fp32One};
+      cross_zw.a[1:0] = {xf_from_fp32(in_q.gamma), xf_from_fp32(in_q.w)};
+      cross_zw.b[1:0] = {xf_from_fp32(in_q.t), XfOne};
     end
   end
 
@@ -202,8 +203,9 @@ module krl_geom_pos
   );
 
   // Cross-product hold and w_hit line
-  fp32_t [  NumAxes-1:0] cross_q;
-  fp32_t [WhitOutSlot:0] whit_q;
+  // w_hit below 2^-126 is flushed here, so the log, F and w_out all see the flushed width.
+  xf_t [  NumAxes-1:0] cross_q;
+  xf_t [WhitOutSlot:0] whit_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -211,23 +213,27 @@ module krl_geom_pos
       cross_q[AxisZ] <= cross_zw_res;
     end else begin
       cross_q[AxisY] <= cross_xy_res;
-      whit_q <= {whit_q[WhitOutSlot-1:0], cross_zw_res};
+      whit_q <= {whit_q[WhitOutSlot-1:0], xf_flush_fp32(cross_zw_res)};
     end
   end
 
   // Dot products: c.d then c.c on one operator, d.d on the other
-  fp32_t [DotTerms-1:0] dot_cd_a, dot_cd_b, dot_dd_a;
-  fp32_t dot_cd_res, dot_dd_res;
+  xf_t [NumAxes-1:0] dir_xf;
+  xf_t [DotTerms-1:0] dot_cd_a, dot_cd_b, dot_dd_a;
+  xf_t dot_cd_res, dot_dd_res;
 
   always_comb begin
+    for (int k = 0; k < NumAxes; k++) begin
+      dir_xf[k] = xf_from_fp32(dir_q[DirSlot][k]);
+    end
     if (phase_i) begin
       dot_cd_a = cross_q;
       dot_cd_b = cross_q;
       dot_dd_a = '0;
     end else begin
       dot_cd_a = {cross_q[AxisZ], cross_xy_res, cross_q[AxisX]};
-      dot_cd_b = dir_q[DirSlot];
-      dot_dd_a = dir_q[DirSlot];
+      dot_cd_b = dir_xf;
+      dot_dd_a = dir_xf;
     end
   end
 
@@ -276,6 +282,13 @@ module krl_geom_pos
   krl_log_t log_dd_q, log_cd_q;
   logic cd_zero_q;
 
+  // cc below 2^-126 counts as zero, by an exponent compare beside the log request
+  logic [SfuLat-1:0] cc_below_q;
+
+  always_ff @(posedge clk_i) begin
+    cc_below_q <= {cc_below_q[SfuLat-2:0], xf_below_fp32(dot_cd_res[XfFracW+:XfExpW])};
+  end
+
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
       log_dd_q  <= sfu_rsp_i[0].log2;
@@ -295,7 +308,7 @@ module krl_geom_pos
     base_row.log_dd  = log_dd_q;
     base_row.w_zero  = sfu_rsp_i[0].is_zero;
     base_row.cd_zero = cd_zero_q;
-    base_row.cc_zero = sfu_rsp_i[1].is_zero;
+    base_row.cc_zero = cc_below_q[SfuLat-1];
   end
 
   if (Latency == BaseCycle) begin : g_base_direct
@@ -313,7 +326,8 @@ module krl_geom_pos
   end
 
   // Curvature terms
-  fp32_t [NumAxes-1:0] curv_q1, curv_q2, curv_dir;
+  xf_t [NumAxes-1:0] curv_q1, curv_q2;
+  fp32_t [NumAxes-1:0] curv_dir;
 
   if (Cfg.en_curvature) begin : g_curv
     localparam int unsigned Q1Slot = slot_for(QLineCycle, FqCycle);
@@ -321,11 +335,11 @@ module krl_geom_pos
     localparam int unsigned WhitFSlot = slot_for(WhitCycle + SopLat, FCycle);
 
     // q1 = 2 e1 - e2 on odd cycles and q2 = 2 e2 - e1 on even cycles, one rounding each
-    fp32_t [NumAxes-1:0] q_res, q1_hold;
+    xf_t [NumAxes-1:0] q_res, q1_hold;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_q
-      krl_fp_pair_t first, second;
-      fp32_t [QTerms-1:0] q_a;
+      krl_xf_pair_t first, second;
+      xf_t [QTerms-1:0] q_a;
 
       assign first  = phase_i ? edge1_q[k] : edge2[k];
       assign second = phase_i ? edge2[k] : edge1_q[k];
@@ -339,7 +353,7 @@ module krl_geom_pos
       ) u_q (
           .clk_i   (clk_i),
           .a_i     (q_a),
-          .b_i     ({Fp32Two, Fp32Two, Fp32One, Fp32One}),
+          .b_i     ({XfTwo, XfTwo, XfOne, XfOne}),
           .neg_i   (4'b0011),
           .res_o   (q_res[k]),
           .res_lo_o()
@@ -350,8 +364,8 @@ module krl_geom_pos
     // Because |e1k e2k| <= (e1k^2 + e2k^2) / 2, the sum is at least half its largest product, so
     // cutting the nine terms at one product width moves it by less than 2^-41 of its value,
     // which the 20-bit reciprocal cannot see.
-    fp32_t [GramTerms-1:0] gram_a, gram_b;
-    fp32_t half_d;
+    xf_t [GramTerms-1:0] gram_a, gram_b;
+    xf_t half_d;
 
     always_comb begin
       for (int k = 0; k < NumAxes; k++) begin
@@ -377,43 +391,39 @@ module krl_geom_pos
         .res_lo_o()
     );
 
-    // Reciprocal back to FP32. A zero D gives zero, so the curvature term vanishes.
-    fp32_t rcp_fp;
-    logic signed [SfuExpW:0] rcp_exp;
+    // Reciprocal back to xf. A zero D gives zero, so the curvature term vanishes. D / 2 lies
+    // within 2^-299 to 2^262, so the biased exponent needs no range checks.
+    xf_t rcp_xf;
+    logic [XfExpW-1:0] rcp_exp;
 
-    assign rcp_exp = (SfuExpW + 1)'(sfu_rsp_i[LaneRcp].exp) + (SfuExpW + 1)'(Fp32Bias);
+    assign rcp_exp = XfExpW'(sfu_rsp_i[LaneRcp].exp) + XfExpW'(XfBias);
 
     always_comb begin
-      if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf || rcp_exp <= 0) begin
-        rcp_fp = '0;
-      end else if (rcp_exp >= (SfuExpW + 1)'(2 ** Fp32ExpW - 1)) begin
-        rcp_fp = Fp32MaxFinite;
+      if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf) begin
+        rcp_xf = '0;
       end else begin
-        rcp_fp = {
-          1'b0,
-          rcp_exp[Fp32ExpW-1:0],
-          sfu_rsp_i[LaneRcp].mant[LogFracW-1:0],
-          {(Fp32FracW - LogFracW) {1'b0}}
+        rcp_xf = {
+          1'b0, rcp_exp, sfu_rsp_i[LaneRcp].mant[LogFracW-1:0], {(XfFracW - LogFracW) {1'b0}}
         };
       end
     end
 
     // F = w_hit / (D / 2) = 2 w_hit / D
-    fp32_t f_res, f_hold;
+    xf_t f_res, f_hold;
 
     krl_fp_mul #(
         .Latency(SopLat)
     ) u_f (
         .clk_i(clk_i),
         .a_i  (whit_q[WhitFSlot]),
-        .b_i  (rcp_fp),
+        .b_i  (rcp_xf),
         .neg_i(1'b0),
         .res_o(f_res)
     );
 
     // q line, then F * q1 on even cycles and F * q2 on odd cycles
-    fp32_t [Q2Slot:0][1:0][NumAxes-1:0] q_line_q;
-    fp32_t [NumAxes-1:0] fq_res, fq1_hold, fq2_hold;
+    xf_t [Q2Slot:0][1:0][NumAxes-1:0] q_line_q;
+    xf_t [NumAxes-1:0] fq_res, fq1_hold, fq2_hold;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
@@ -465,7 +475,7 @@ module krl_geom_pos
     localparam int unsigned EdgeSlot = slot_for(EdgeLineCycle, ResidueCycle);
     localparam int unsigned B1Slot = slot_for(ResidueCycle + 1, WeightCycle);
     localparam int unsigned B2Slot = slot_for(ResidueCycle + 1, WeightCycle + 1);
-    localparam int unsigned BLineSlot = slot_for(ScaleCycle + 2, Latency);
+    localparam int unsigned BLineSlot = slot_for(HoldCycle + 2, Latency);
 
     // We use B1 = (d x e2).c and B2 = (e1 x d).c, which equal the Gram forms. The Gram
     // forms cancel on thin triangles, and any FP32 rounding of c or of d x e lets the
@@ -474,7 +484,7 @@ module krl_geom_pos
     // the dot products are rounded once.
 
     // Edges for the low parts
-    krl_fp_pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
+    krl_xf_pair_t [EdgeSlot:0][1:0][NumAxes-1:0] edge_line_q;
 
     always_ff @(posedge clk_i) begin
       if (!phase_i) begin
@@ -484,20 +494,23 @@ module krl_geom_pos
 
     // d x e as an exact product list: d[p] e[r] - d[q] e[s]
     function automatic void side_terms(
-        input fp32_t [NumAxes-1:0] dir, input krl_fp_pair_t [NumAxes-1:0] e, input logic swap,
-        input int unsigned k, output fp32_t [SideTerms-1:0] a, output fp32_t [SideTerms-1:0] b);
+        input fp32_t [NumAxes-1:0] dir, input krl_xf_pair_t [NumAxes-1:0] e, input logic swap,
+        input int unsigned k, output xf_t [SideTerms-1:0] a, output xf_t [SideTerms-1:0] b);
       int unsigned first, second;
+      xf_t dir_first, dir_second;
       first = swap ? (k + 2) % NumAxes : (k + 1) % NumAxes;
       second = swap ? (k + 1) % NumAxes : (k + 2) % NumAxes;
-      a = {dir[first], dir[first], dir[second], dir[second]};
+      dir_first = xf_from_fp32(dir[first]);
+      dir_second = xf_from_fp32(dir[second]);
+      a = {dir_first, dir_first, dir_second, dir_second};
       b = {e[second].hi, e[second].lo, e[first].hi, e[first].lo};
     endfunction
 
     // High parts: u on odd cycles, v on even cycles
-    fp32_t [NumAxes-1:0] side_hi, side_lo, side_hi_q;
+    xf_t [NumAxes-1:0] side_hi, side_lo, side_hi_q;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
-      fp32_t [SideTerms-1:0] hi_a, hi_b, lo_a, lo_b;
+      xf_t [SideTerms-1:0] hi_a, hi_b, lo_a, lo_b;
 
       always_comb begin
         side_terms(dir_q[DirSideSlot], phase_i ? edge2 : edge1_q, !phase_i, k, hi_a, hi_b);
@@ -525,7 +538,7 @@ module krl_geom_pos
       ) u_side_lo (
           .clk_i   (clk_i),
           .a_i     ({lo_a, side_hi[k]}),
-          .b_i     ({lo_b, Fp32One}),
+          .b_i     ({lo_b, XfOne}),
           .neg_i   (5'b0011_1),
           .res_o   (side_lo[k]),
           .res_lo_o()
@@ -533,9 +546,9 @@ module krl_geom_pos
     end
 
     // Low parts of c: cx then cy on one operator, cz on the other
-    krl_fp_pair_t [NumAxes-1:0] low_e1, low_e2;
+    krl_xf_pair_t [NumAxes-1:0] low_e1, low_e2;
     krl_cross_terms_t cross_low_xy, cross_low_z;
-    fp32_t cross_low_xy_res, cross_low_z_res;
+    xf_t cross_low_xy_res, cross_low_z_res;
 
     always_comb begin
       low_e1 = edge_line_q[EdgeSlot][0];
@@ -556,7 +569,7 @@ module krl_geom_pos
     ) u_cross_low_xy (
         .clk_i   (clk_i),
         .a_i     ({cross_low_xy.a, cross_xy_res}),
-        .b_i     ({cross_low_xy.b, Fp32One}),
+        .b_i     ({cross_low_xy.b, XfOne}),
         .neg_i   ({cross_low_xy.neg, 1'b1}),
         .res_o   (cross_low_xy_res),
         .res_lo_o()
@@ -568,8 +581,8 @@ module krl_geom_pos
         .Latency (SopLat)
     ) u_cross_low_z (
         .clk_i   (clk_i),
-        .a_i     ({cross_low_z.a, phase_i ? cross_zw_res : 32'h0}),
-        .b_i     ({cross_low_z.b, Fp32One}),
+        .a_i     ({cross_low_z.a, phase_i ? cross_zw_res : XfW'(0)}),
+        .b_i     ({cross_low_z.b, XfOne}),
         .neg_i   ({cross_low_z.neg, 1'b1}),
         .res_o   (cross_low_z_res),
         .res_lo_o()
@@ -577,13 +590,13 @@ module krl_geom_pos
 
     // High parts of u, v and c wait for the low parts
     typedef struct packed {
-      fp32_t [NumAxes-1:0] u;
-      fp32_t [NumAxes-1:0] v;
-      fp32_t [NumAxes-1:0] c;
+      xf_t [NumAxes-1:0] u;
+      xf_t [NumAxes-1:0] v;
+      xf_t [NumAxes-1:0] c;
     } high_t;
 
     high_t [B2Slot:0] high_q;
-    fp32_t [NumAxes-1:0] u_lo_q, v_lo_q, c_lo, c_lo_q;
+    xf_t [NumAxes-1:0] u_lo_q, v_lo_q, c_lo, c_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
@@ -605,8 +618,8 @@ module krl_geom_pos
 
     // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
     high_t weight_high;
-    fp32_t [NumAxes-1:0] side_high, side_low;
-    fp32_t b_res, b_lo, b1_hold;
+    xf_t [NumAxes-1:0] side_high, side_low;
+    xf_t b_res, b_lo, b1_hold;
 
     always_comb begin
       weight_high = phase_i ? high_q[B2Slot] : high_q[B1Slot];
@@ -634,39 +647,18 @@ module krl_geom_pos
       end
     end
 
-    // Scale both weights so that the larger high part lies in [1, 2); the ratio is all that
-    // matters. The low parts take the same power of two, so each pair still sums to its weight.
-    logic [Fp32ExpW-1:0] b_exp_max, b_exp_max_q;
-    fp32_t b1_scaled, b2_scaled;
-
-    function automatic fp32_t rescale(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
-      logic signed [Fp32ExpW+1:0] exp_new;
-      exp_new = (Fp32ExpW + 2)'(value[Fp32MagW-1:Fp32FracW]) - (Fp32ExpW + 2)'(exp_max)
-          + (Fp32ExpW + 2)'(Fp32Bias);
-      if (value[Fp32MagW-1:Fp32FracW] == '0 || exp_new <= 0) begin
-        return {value[Fp32W-1], {(Fp32W - 1) {1'b0}}};
-      end
-      return {value[Fp32W-1], exp_new[Fp32ExpW-1:0], value[Fp32FracW-1:0]};
-    endfunction
-
-    always_comb begin
-      b_exp_max = (b1_hold[Fp32MagW-1:Fp32FracW] > b_res[Fp32MagW-1:Fp32FracW]) ?
-          b1_hold[Fp32MagW-1:Fp32FracW] : b_res[Fp32MagW-1:Fp32FracW];
-      b1_scaled = rescale(b1_hold, b_exp_max);
-      b2_scaled = rescale(b_res, b_exp_max);
-    end
-
-    // The low part of B2 comes a cycle after the others, so the four parts meet in a hold.
+    // B1 and B2 are kept unscaled, because a common scale could push the smaller one out of
+    // the xf range. The low part of B2 comes a cycle after the others, so the four parts meet
+    // in a hold.
     krl_cone_aniso_t b_hold_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        b_exp_max_q         <= b_exp_max;
-        b_hold_q.axis_b1    <= b1_scaled;
-        b_hold_q.axis_b2    <= b2_scaled;
-        b_hold_q.axis_b1_lo <= rescale(b_lo, b_exp_max);
+        b_hold_q.axis_b1    <= b1_hold;
+        b_hold_q.axis_b2    <= b_res;
+        b_hold_q.axis_b1_lo <= b_lo;
       end else begin
-        b_hold_q.axis_b2_lo <= rescale(b_lo, b_exp_max_q);
+        b_hold_q.axis_b2_lo <= b_lo;
       end
     end
 
@@ -689,7 +681,7 @@ module krl_geom_pos
   // Cone table row
   always_comb begin
     out_o            = base_out;
-    out_o.w_hit      = whit_q[WhitOutSlot];
+    out_o.w_hit      = xf_to_fp32(whit_q[WhitOutSlot]);
     out_o.gamma      = ctx_q[CtxSlot].gamma;
     out_o.curv_q1    = curv_q1;
     out_o.curv_q2    = curv_q2;
@@ -709,8 +701,11 @@ module krl_geom_pos
     unused_rsp = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       unused_rsp ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
+      if (l > 0) begin
+        unused_rsp ^= sfu_rsp_i[l].is_zero;
+      end
       if (l > 1) begin
-        unused_rsp ^= ^{sfu_rsp_i[l].is_zero, sfu_rsp_i[l].log2};
+        unused_rsp ^= ^sfu_rsp_i[l].log2;
       end
     end
   end
@@ -733,8 +728,8 @@ module krl_geom_pos
   end
 
   if (Cfg.en_aniso) begin : g_aniso_asserts
-    scale_odd_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> phase_i);
+    hold_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[HoldCycle] |-> phase_i);
   end
 `endif
 

@@ -278,7 +278,7 @@ module krl_intake
   );
 
   // Cone table, holding the fields of this build only
-  if (ConeRowMaxW != $bits(krl_cone_entry_t)) begin : gen_bad_cone_row
+  if (ConeEntryW != $bits(krl_cone_entry_t)) begin : gen_bad_cone_row
     $error("krl_intake: the cone table field groups do not cover the cone entry");
   end
 

@@ -218,7 +218,8 @@ module krl_lod_gate
     ctrl_q <= {ctrl_q[GateLatency-1:StageCtrl], s1_ctrl};
   end
 
-  // Width, rounded once
+  // Width, rounded once in xf and then to FP32, which is the same single FP32 rounding
+  xf_t   width_xf;
   fp32_t width;
 
   krl_fp_sop #(
@@ -227,19 +228,33 @@ module krl_lod_gate
       .Latency (SopLatency)
   ) u_width (
       .clk_i   (clk_i),
-      .a_i     ({s1_query_q.gamma, s1_query_q.w}),
-      .b_i     ({s1_query_q.t, Fp32One}),
+      .a_i     ({xf_from_fp32(s1_query_q.gamma), xf_from_fp32(s1_query_q.w)}),
+      .b_i     ({xf_from_fp32(s1_query_q.t), XfOne}),
       .neg_i   ('0),
-      .res_o   (width),
+      .res_o   (width_xf),
       .res_lo_o()
   );
 
+  assign width = xf_to_fp32(width_xf);
+
   // Reciprocal of the budget magnitude
+  // An infinite or NaN budget keeps its all-ones exponent, so the SFU flags it.
+  fp32_fields_t budget;
+  xf_t budget_xf;
+
+  always_comb begin
+    budget    = group_budget_i[ctrl_q[StageSfu].group];
+    budget_xf = xf_from_fp32(budget);
+    if (&budget.exponent) begin
+      budget_xf = {budget.sign, XfExpMax, budget.fraction};
+    end
+  end
+
   always_comb begin
     sfu_req_o         = '0;
     sfu_req_o.valid   = valid_q[StageSfu];
     sfu_req_o.op      = KrlSfuRcp;
-    sfu_req_o.operand = group_budget_i[ctrl_q[StageSfu].group];
+    sfu_req_o.operand = budget_xf;
   end
 
   // Partial products of the scaled width

@@ -1,8 +1,8 @@
 // Major-axis direction of the anisotropic footprint
 //
-// We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) with one rounding
-// per component, from the record's UV values directly and from both the high
-// and low parts of B1 and B2, so no edge pair is needed. Both components are
+// We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) in xf with one
+// rounding per component, from the record's UV values directly and from both the
+// high and low parts of B1 and B2, so no edge pair is needed. Both components are
 // then aligned to a 16-bit fixed point, one SFU rsqrt of their squared length
 // normalizes them, and the result is rounded to s1.14. A zero image gives (1.0, 0).
 module krl_major_axis
@@ -22,10 +22,10 @@ module krl_major_axis
 
     input logic                                in_valid_i,
     input fp32_t [NumVerts-1:0][NumCoords-1:0] uv_i,
-    input fp32_t                               b1_i,
-    input fp32_t                               b2_i,
-    input fp32_t                               b1_lo_i,
-    input fp32_t                               b2_lo_i,
+    input xf_t                                 b1_i,
+    input xf_t                                 b2_i,
+    input xf_t                                 b1_lo_i,
+    input xf_t                                 b2_lo_i,
 
     output sfu_req_t sfu_req_o,
     input  sfu_rsp_t sfu_rsp_i,
@@ -88,7 +88,7 @@ module krl_major_axis
 
   // Inputs
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
-  fp32_t b1_q, b2_q, b1_lo_q, b2_lo_q;
+  xf_t b1_q, b2_q, b1_lo_q, b2_lo_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -103,14 +103,14 @@ module krl_major_axis
   // Image: u on even cycles, v on odd cycles, as u1 B1 + u2 B2 - u0 B1 - u0 B2
   // with each weight taken as its high and low part
   int unsigned coord;
-  fp32_t uv0, uv1, uv2;
-  fp32_t image;
-  fp32_t image_u_q;
+  xf_t uv0, uv1, uv2;
+  xf_t image;
+  xf_t image_u_q;
 
   assign coord = phase_i ? CoordV : CoordU;
-  assign uv0   = uv_q[0][coord];
-  assign uv1   = uv_q[1][coord];
-  assign uv2   = uv_q[2][coord];
+  assign uv0   = xf_from_fp32(uv_q[0][coord]);
+  assign uv1   = xf_from_fp32(uv_q[1][coord]);
+  assign uv2   = xf_from_fp32(uv_q[2][coord]);
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
@@ -132,22 +132,22 @@ module krl_major_axis
   end
 
   // Align both components to the larger exponent, 16 bits of magnitude
-  function automatic fix_t to_fix(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
-    logic [Fp32ExpW-1:0] gap;
-    logic [FixW-1:0] magnitude;
-    gap = exp_max - value[Fp32MagW-1:Fp32FracW];
-    magnitude = (value[Fp32MagW-1:Fp32FracW] == '0 || gap >= Fp32ExpW'(FixW)) ? '0 :
-        {1'b1, value[Fp32FracW-1-:FixW-1]} >> gap;
-    return value[Fp32W-1] ? -fix_t'(magnitude) : fix_t'(magnitude);
+  function automatic fix_t to_fix(xf_t value, logic [XfExpW-1:0] exp_max);
+    logic [XfExpW-1:0] gap;
+    logic [  FixW-1:0] magnitude;
+    gap = exp_max - value[XfMagW-1:XfFracW];
+    magnitude = (value[XfMagW-1:XfFracW] == '0 || gap >= XfExpW'(FixW)) ? '0 :
+        {1'b1, value[XfFracW-1-:FixW-1]} >> gap;
+    return value[XfW-1] ? -fix_t'(magnitude) : fix_t'(magnitude);
   endfunction
 
-  logic [Fp32ExpW-1:0] exp_max;
+  logic [XfExpW-1:0] exp_max;
   fix_pair_t fix_in;
   fix_pair_t [FixSlot:0] fix_q;
 
   always_comb begin
-    exp_max = (image_u_q[Fp32MagW-1:Fp32FracW] > image[Fp32MagW-1:Fp32FracW]) ?
-        image_u_q[Fp32MagW-1:Fp32FracW] : image[Fp32MagW-1:Fp32FracW];
+    exp_max = (image_u_q[XfMagW-1:XfFracW] > image[XfMagW-1:XfFracW]) ?
+        image_u_q[XfMagW-1:XfFracW] : image[XfMagW-1:XfFracW];
     fix_in.u = to_fix(image_u_q, exp_max);
     fix_in.v = to_fix(image, exp_max);
     fix_in.zero = exp_max == '0;
@@ -162,7 +162,7 @@ module krl_major_axis
   // Squared length. The larger component is at least 2^15, so the sum lies in [2^30, 2^33).
   logic [SquareW-1:0] square_u_q, square_v_q;
   logic [LengthW-1:0] length_q;
-  fp32_t length_fp;
+  xf_t length_xf;
 
   always_ff @(posedge clk_i) begin
     square_u_q <= SquareW'(fix_q[0].u * fix_q[0].u);
@@ -172,11 +172,11 @@ module krl_major_axis
 
   always_comb begin
     if (length_q[LengthW-1]) begin
-      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 1), length_q[LengthW-2-:Fp32FracW]};
+      length_xf = {1'b0, XfExpW'(XfBias + LengthW - 1), length_q[LengthW-2-:XfFracW]};
     end else if (length_q[LengthW-2]) begin
-      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 2), length_q[LengthW-3-:Fp32FracW]};
+      length_xf = {1'b0, XfExpW'(XfBias + LengthW - 2), length_q[LengthW-3-:XfFracW]};
     end else begin
-      length_fp = {1'b0, Fp32ExpW'(Fp32Bias + LengthW - 3), length_q[LengthW-4-:Fp32FracW]};
+      length_xf = {1'b0, XfExpW'(XfBias + LengthW - 3), length_q[LengthW-4-:XfFracW]};
     end
   end
 
@@ -184,7 +184,7 @@ module krl_major_axis
     sfu_req_o = '0;
     sfu_req_o.valid = valid_q[RsqrtCycle];
     sfu_req_o.op = KrlSfuRsqrt;
-    sfu_req_o.operand = length_fp;
+    sfu_req_o.operand = length_xf;
   end
 
   // Scale by the mantissa, then shift by the exponent and round to s1.14

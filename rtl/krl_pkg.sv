@@ -105,7 +105,6 @@ package krl_pkg;
   localparam int unsigned Fp32ProdW = 2 * Fp32MantW;
   localparam int unsigned Fp32SplitW = Fp32MantW / 2;
   localparam int unsigned Fp32PartW = Fp32MantW + Fp32SplitW;
-  localparam int unsigned Fp32ExpSumW = Fp32ExpW + 1;
   localparam int unsigned Fp32ProdZerosW = $clog2(Fp32ProdW);
 
   typedef logic [Fp32W-1:0] fp32_t;
@@ -129,8 +128,6 @@ package krl_pkg;
   typedef logic signed [XfExpCalcW-1:0] krl_fp_exp_t;
 
   localparam fp32_t Fp32One = 32'h3f80_0000;
-  localparam fp32_t Fp32Two = 32'h4000_0000;
-  localparam fp32_t Fp32MaxFinite = 32'h7f7f_ffff;
   localparam xf_t XfOne = {1'b0, XfExpW'(XfBias), XfFracW'(0)};
   localparam xf_t XfTwo = {1'b0, XfExpW'(XfBias + 1), XfFracW'(0)};
 
@@ -162,18 +159,20 @@ package krl_pkg;
 
   // Below the FP32 normal range
   // The status rules and the w_hit flush compare against 2^-126 whatever the internal range.
-  function automatic logic xf_below_fp32(xf_t value);
-    return value[XfFracW+:XfExpW] <= XfExpW'(XfRebias);
+  function automatic logic xf_below_fp32(logic [XfExpW-1:0] exponent);
+    return exponent <= XfExpW'(XfRebias);
   endfunction
 
   // A value below 2^-126 becomes a zero of its sign, as an FP32 rounding would flush it
   function automatic xf_t xf_flush_fp32(xf_t value);
-    return xf_below_fp32(value) ? {value[XfW-1], {XfMagW{1'b0}}} : value;
+    return xf_below_fp32(value[XfFracW+:XfExpW]) ? {value[XfW-1], {XfMagW{1'b0}}} : value;
   endfunction
 
   // Round to nearest even and pack an xf
-  // As fp32_round_pack, with the xf exponent. Flush and saturation cannot happen for a
-  // screened hit, and every operator asserts that they do not.
+  // The exponent is biased and belongs to the leading mantissa bit. A result whose rounded
+  // exponent is zero or less is flushed to a zero of its sign, and one that reaches the maximum
+  // exponent saturates to infinity. Neither can happen for a screened hit, and every operator
+  // asserts that they do not.
   function automatic xf_t xf_round_pack(logic sign, krl_fp_exp_t exponent, logic [XfMantW-1:0] mant,
                                         logic guard, logic sticky);
     logic                    round_up;
@@ -197,32 +196,10 @@ package krl_pkg;
                           magnitude[XfFracW+:XfExpW] != XfExpMax);
   endfunction
 
-  // Round to nearest even and pack
-  // The exponent is biased and belongs to the leading mantissa bit. A result whose rounded
-  // exponent is zero or less is flushed to a zero of its sign, and one that reaches the maximum
-  // exponent saturates to infinity.
-  function automatic fp32_t fp32_round_pack(logic sign, krl_fp_exp_t exponent,
-                                            logic [Fp32MantW-1:0] mant, logic guard, logic sticky);
-    logic                      round_up;
-    logic        [Fp32MantW:0] mant_rounded;
-    krl_fp_exp_t               exp_rounded;
-    round_up     = guard && (sticky || mant[0]);
-    mant_rounded = {1'b0, mant} + (Fp32MantW + 1)'(round_up);
-    exp_rounded  = exponent + krl_fp_exp_t'(mant_rounded[Fp32MantW]);
-    if (exp_rounded >= krl_fp_exp_t'(Fp32ExpMax)) begin
-      return {sign, Fp32ExpMax, {Fp32FracW{1'b0}}};
-    end
-    if (exp_rounded <= 0) begin
-      return {sign, {(Fp32W - 1) {1'b0}}};
-    end
-    // A carry out of the mantissa leaves its fraction bits zero.
-    return {sign, exp_rounded[Fp32ExpW-1:0], mant_rounded[Fp32FracW-1:0]};
-  endfunction
-
   // Direction scaled by a power of two
   // Every use of the ray direction is homogeneous in it, so we scale it until its largest
-  // component lies in [1, 2). Without this, d.d leaves the FP32 range for |d| below 2^-63 or
-  // above 2^64. A component more than 126 binades below the largest becomes a zero of its sign.
+  // component lies in [1, 2). Then d.d lies in [1, 12), and its log fits the narrow cone-table
+  // field. A component more than 126 binades below the largest becomes a zero of its sign.
   function automatic fp32_t [2:0] fp32_dir_scale(fp32_t [2:0] dir);
     localparam logic [Fp32ExpW-1:0] ExpOne = Fp32ExpW'(Fp32Bias);
     logic  [Fp32ExpW-1:0] exp_max;
