@@ -10,7 +10,7 @@ module tb_krl_fp_sop;
   localparam bit SetPowerOfTwo[16] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
   localparam bit SetHasLow[16] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
 
-  // Two equal edges of a huge triangle whose third vertex is tiny
+  // Two equal edges of a huge triangle whose third vertex is tiny, as FP32 words
   localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
   localparam logic [2:0][31:0] FarVertex = {32'hced26e98, 32'hcec0e560, 32'hceaf5c29};
 
@@ -29,29 +29,29 @@ module tb_krl_fp_sop;
     if (errors <= max_shown) $display("FAIL at cycle %0d: %s", cycle, what);
   endtask
 
-  function automatic string hex_list(logic [31:0] x[]);
+  function automatic string hex_list(xf_bits_t x[]);
     string s = "";
     foreach (x[i]) s = {s, $sformatf(" %h", x[i])};
     return s;
   endfunction
 
   typedef struct {
-    logic [31:0] a[];
-    logic [31:0] b[];
+    xf_bits_t a[];
+    xf_bits_t b[];
     bit neg[];
     int kind;
     sop_model_t model;
   } vector_t;
 
   // Operands
-  function automatic logic [31:0] make_fp(bit sign, int exponent, logic [22:0] frac);
+  function automatic xf_bits_t make_fp(bit sign, int exponent, logic [22:0] frac);
     /* verilator no_inline_task */
-    if (exponent < -126) return {sign, 31'h0};
-    if (exponent > 127) exponent = 127;
-    return {sign, 8'(exponent + 127), frac};
+    if (exponent < 1 - int'(Bias)) return {sign, (XfW - 1)'(0)};
+    if (exponent > int'(Bias)) exponent = int'(Bias);
+    return {sign, ExpW'(exponent + int'(Bias)), frac};
   endfunction
 
-  function automatic logic [31:0] rand_fp(int exp_min, int exp_max);
+  function automatic xf_bits_t rand_fp(int exp_min, int exp_max);
     /* verilator no_inline_task */
     return make_fp(
         1'($urandom), exp_min + int'($urandom_range(0, exp_max - exp_min)), 23'($urandom)
@@ -59,15 +59,15 @@ module tb_krl_fp_sop;
   endfunction
 
   // Few fraction bits now and then, so that products end inside the window more often
-  function automatic logic [31:0] rand_operand(int exp_min, int exp_max);
+  function automatic xf_bits_t rand_operand(int exp_min, int exp_max);
     /* verilator no_inline_task */
-    logic [31:0] x;
+    xf_bits_t x;
     x = rand_fp(exp_min, exp_max);
     if ($urandom_range(0, 3) == 0) x[22:0] = x[22:0] & ~23'((1 << $urandom_range(0, 23)) - 1);
     return x;
   endfunction
 
-  // A value of the model scale split into FP32 products a * 2^k, the largest part first, with
+  // A value of the model scale split into products a * 2^k, the largest part first, with
   // the number of terms used and the part of the value that did not fit
   function automatic vector_t split_value(vector_t v, exact_t value, int first, int last,
                                           output int used, output exact_t remainder);
@@ -85,7 +85,7 @@ module tb_krl_fp_sop;
       part = length > 24 ? mant << (length - 24) : magnitude;
       lead = length - 1 - ScaleLog2;
       scale = lead / 2;
-      if (scale < -126 || lead - scale < -126) return v;
+      if (scale < 1 - int'(Bias) || lead - scale < 1 - int'(Bias)) return v;
       v.a[i]   = make_fp(sign, lead - scale, mant[22:0]);
       v.b[i]   = make_fp(1'b0, scale, 23'h0);
       v.neg[i] = 1'b0;
@@ -96,14 +96,14 @@ module tb_krl_fp_sop;
   endfunction
 
   // Exact high and low parts of a - b
-  function automatic void two_diff_exact(logic [31:0] a, logic [31:0] b, output logic [31:0] hi,
-                                         output logic [31:0] lo);
+  function automatic void two_diff_exact(xf_bits_t a, xf_bits_t b, output xf_bits_t hi,
+                                         output xf_bits_t lo);
     /* verilator no_inline_task */
-    logic [31:0] ops_a[], ops_b[];
+    xf_bits_t ops_a[], ops_b[];
     bit ops_neg[];
     sop_model_t m;
     ops_a = '{a, b};
-    ops_b = '{32'h3f80_0000, 32'h3f80_0000};
+    ops_b = '{One, One};
     ops_neg = '{1'b0, 1'b1};
     m = sop_model(ops_a, ops_b, ops_neg, 96);
     hi = m.exact_res;
@@ -112,10 +112,12 @@ module tb_krl_fp_sop;
 
   // Cross-product component from high and low edge pairs: p q - r s over all four parts,
   // with the rounded result subtracted as a ninth term when low is set
-  function automatic vector_t cross_component(vector_t v, logic [1:0][31:0] p, logic [1:0][31:0] q,
-                                              logic [1:0][31:0] r, logic [1:0][31:0] s, bit low);
+  // The pairs are unpacked, because Verilator leaves a neighbour's bit above an element of a
+  // packed array of 35-bit values when it is read into an assignment pattern.
+  function automatic vector_t cross_component(vector_t v, xf_bits_t p[2], xf_bits_t q[2],
+                                              xf_bits_t r[2], xf_bits_t s[2], bit low);
     /* verilator no_inline_task */
-    logic [31:0] eight_a[], eight_b[];
+    xf_bits_t eight_a[], eight_b[];
     bit eight_neg[];
     sop_model_t m;
     eight_a   = '{p[1], p[1], p[0], p[0], r[1], r[1], r[0], r[0]};
@@ -129,7 +131,7 @@ module tb_krl_fp_sop;
     if (low) begin
       m = sop_model(eight_a, eight_b, eight_neg, 96);
       v.a[8] = m.res;
-      v.b[8] = 32'h3f80_0000;
+      v.b[8] = One;
       v.neg[8] = 1'b1;
     end
     return v;
@@ -138,14 +140,17 @@ module tb_krl_fp_sop;
   // Triangle with p1 = p2 or nearly so, far above a tiny vertex p0
   function automatic vector_t cross_case(vector_t v, bit fixed_triangle, bit low);
     /* verilator no_inline_task */
-    logic [2:0][31:0] near_vertex, far_first, far_second;
-    logic [2:0][1:0][31:0] e1, e2;
+    xf_bits_t near_vertex[3], far_first[3], far_second[3];
+    xf_bits_t e1[3][2], e2[3][2];
     int axis, scale;
     if (fixed_triangle) begin
-      near_vertex = NearVertex;
-      far_first   = FarVertex;
+      for (int k = 0; k < 3; k++) begin
+        near_vertex[k] = krl_pkg::xf_from_fp32(NearVertex[k]);
+        far_first[k]   = krl_pkg::xf_from_fp32(FarVertex[k]);
+      end
     end else begin
-      scale = $urandom_range(10, 80);
+      // Up to 2^500, so that the products of the edges come near the top of the range
+      scale = $urandom_range(0, 1) == 1 ? $urandom_range(10, 80) : $urandom_range(80, 480);
       for (int k = 0; k < 3; k++) begin
         near_vertex[k] = rand_fp(-scale - 20, -scale + 5);
         far_first[k]   = rand_fp(scale - 5, scale + 20);
@@ -153,7 +158,7 @@ module tb_krl_fp_sop;
     end
     far_second = far_first;
     if (!fixed_triangle && $urandom_range(0, 3) == 0) begin
-      far_second[$urandom_range(0, 2)] ^= 32'(1 << $urandom_range(0, 3));
+      far_second[$urandom_range(0, 2)] ^= XfW'(1 << $urandom_range(0, 3));
     end
     for (int k = 0; k < 3; k++) begin
       two_diff_exact(far_first[k], near_vertex[k], e1[k][1], e1[k][0]);
@@ -171,8 +176,8 @@ module tb_krl_fp_sop;
     v.neg = new[terms];
     v.kind = -1;
     for (int i = 0; i < terms; i++) begin
-      v.a[i]   = 32'h0;
-      v.b[i]   = 32'h3f80_0000;
+      v.a[i]   = '0;
+      v.b[i]   = One;
       v.neg[i] = 1'b0;
     end
     return v;
@@ -180,9 +185,10 @@ module tb_krl_fp_sop;
 
   // Directed lists, placed against the set's window. A large pair L - L fixes the window, so
   // its last place is 2^(62 - WinW), and the small products that follow lie across or below
-  // it. Index 0 to 5 are cross products of two equal edges, 6 onward the small groups. A list
-  // that does not fit the set comes back with kind -1.
-  localparam int unsigned NumDirected = 14;
+  // it. Index 0 to 5 are cross products of two equal edges, 6 to 13 the small groups, and 14
+  // onward the ends of the exponent range. A list that does not fit the set comes back with
+  // kind -1.
+  localparam int unsigned NumDirected = 19;
 
   function automatic vector_t directed_vector(int terms, int unsigned win_w, int index);
     /* verilator no_inline_task */
@@ -263,13 +269,51 @@ module tb_krl_fp_sop;
         v.a[0]   = make_fp(1'b0, unit - 19, 23'h40_0000);
         v.a[1]   = make_fp(1'b1, unit - 20, 23'h0);
         v.neg[1] = 1'b0;
-        v.b[1]   = 32'h3f80_0000;
+        v.b[1]   = One;
         v.a[2]   = make_fp(1'b1, unit - 19, 23'h0);
       end
       // one product just below the window, a sum of -1 unit with one loss
       13: begin
         if (terms < 3) v.kind = -1;
         v.a[2] = make_fp(1'b1, unit - 10, 23'h0);
+      end
+      // a pair of products near 2^1800 that cancels, over a product near 2^-1000
+      14: begin
+        if (terms < 3) v.kind = -1;
+        v.a[0] = make_fp(1'b0, 1000, 23'h40_0000);
+        v.b[0] = make_fp(1'b0, 800, 23'h20_0000);
+        v.a[1] = v.a[0];
+        v.b[1] = v.b[0];
+        v.a[2] = make_fp(1'b1, -1000, 23'h12_3457);
+      end
+      // the largest finite value and half its ulp, which rounds up to infinity
+      15: begin
+        v.a[0]   = make_fp(1'b0, 1023, 23'h7f_ffff);
+        v.b[0]   = One;
+        v.a[1]   = make_fp(1'b0, 999, 23'h0);
+        v.b[1]   = One;
+        v.neg[1] = 1'b0;
+      end
+      // the smallest normal less a little over half an ulp, which rounds below it and flushes
+      16: begin
+        v.a[0] = make_fp(1'b0, -1022, 23'h0);
+        v.b[0] = One;
+        v.a[1] = make_fp(1'b0, -1046, 23'h00_0001);
+        v.b[1] = One;
+      end
+      // exponent sums at the top and at the bottom of their field
+      17: begin
+        v.a[0] = make_fp(1'b1, 1023, 23'h7f_ffff);
+        v.b[0] = make_fp(1'b0, 1023, 23'h00_0001);
+        v.a[1] = make_fp(1'b0, 1023, 23'h7f_fffe);
+        v.b[1] = make_fp(1'b0, 1023, 23'h00_0001);
+      end
+      18: begin
+        v.a[0]   = make_fp(1'b0, -1022, 23'h7f_ffff);
+        v.b[0]   = make_fp(1'b0, -1022, 23'h00_0001);
+        v.a[1]   = make_fp(1'b0, 10, 23'h0);
+        v.b[1]   = make_fp(1'b0, -1032, 23'h0);
+        v.neg[1] = 1'b0;
       end
       default: v.kind = -1;
     endcase
@@ -280,14 +324,14 @@ module tb_krl_fp_sop;
   function automatic vector_t gen_vector(int terms, int unsigned win_w, bit power_b);
     /* verilator no_inline_task */
     vector_t v;
-    int base_a, base_b, spread, half, used, i;
+    int base_a, base_b, spread, half, used, i, target;
     exact_t sum, rest;
     v.a = new[terms];
     v.b = new[terms];
     v.neg = new[terms];
-    v.kind = $urandom_range(0, 9);
-    base_a = $urandom_range(0, 120) - 60;
-    base_b = $urandom_range(0, 100) - 50;
+    v.kind = $urandom_range(0, 11);
+    base_a = $urandom_range(0, 800) - 400;
+    base_b = $urandom_range(0, 600) - 300;
     spread = $urandom_range(0, 3) == 0 ? 100 : 20;
     for (i = 0; i < terms; i++) begin
       v.a[i]   = rand_operand(base_a - spread / 2, base_a + spread / 2);
@@ -306,18 +350,18 @@ module tb_krl_fp_sop;
           v.a[i+1]   = v.a[i];
           v.b[i+1]   = v.b[i];
           v.neg[i+1] = !v.neg[i];
-          if (i + 3 == terms && $urandom_range(0, 1) == 1) v.a[i+2] = 32'h0;
+          if (i + 3 == terms && $urandom_range(0, 1) == 1) v.a[i+2] = '0;
           case ($urandom_range(
               0, 2
           ))
             0: begin
-              v.a[i+1][31] = !v.a[i+1][31];
-              v.neg[i+1]   = v.neg[i];
+              v.a[i+1][XfW-1] = !v.a[i+1][XfW-1];
+              v.neg[i+1] = v.neg[i];
             end
             1: begin
-              if (v.a[i][30:23] > 8'd10 && v.b[i][30:23] < 8'd240) begin
-                v.a[i+1][30:23] = v.a[i][30:23] - 8'd5;
-                v.b[i+1][30:23] = v.b[i][30:23] + 8'd5;
+              if (exp_of(v.a[i]) > 10 && exp_of(v.b[i]) < ExpTop - 10) begin
+                v.a[i+1][FracW+:ExpW] = v.a[i][FracW+:ExpW] - ExpW'(5);
+                v.b[i+1][FracW+:ExpW] = v.b[i][FracW+:ExpW] + ExpW'(5);
               end
             end
             default: ;
@@ -332,10 +376,10 @@ module tb_krl_fp_sop;
           if ($urandom_range(0, 2) == 0) v.a[i] = rand_fp(base_a - 80, base_a - 30);
           sum += product(v.a[i], v.b[i], v.neg[i]);
         end
-        for (i = half; i < terms; i++) v.a[i] = 32'h0;
+        for (i = half; i < terms; i++) v.a[i] = '0;
         v = split_value(v, -sum, half, terms - 1, used, rest);
         // now and then a last part one unit off, which leaves a tiny sum
-        if (used > 0 && $urandom_range(0, 3) == 0) v.a[half+used-1] ^= 32'h1;
+        if (used > 0 && $urandom_range(0, 3) == 0) v.a[half+used-1] ^= XfW'(1);
         // keep one large cancelling pair in front when there is room
         if (rest == 0 && half + used + 2 <= terms && $urandom_range(0, 1) == 1) begin
           v.a[half+used] = rand_fp(base_a + 20, base_a + 60);
@@ -349,42 +393,69 @@ module tb_krl_fp_sop;
       // cross products of nearly equal edges
       5: begin
         if (terms >= 8) begin
-          for (i = 0; i < terms; i++) v.a[i] = 32'h0;
+          for (i = 0; i < terms; i++) v.a[i] = '0;
           v = cross_case(v, $urandom_range(0, 15) == 0, terms >= 9 && $urandom_range(0, 1) == 1);
         end
       end
       // exponents far apart
       6: begin
-        for (i = 0; i < terms; i++) v.a[i] = rand_fp(-120, 120);
+        for (i = 0; i < terms; i++) v.a[i] = rand_fp(-700, 700);
       end
       // overflow and underflow
       7: begin
         for (i = 0; i < terms; i++) begin
           if ($urandom_range(0, 1) == 1) begin
-            v.a[i] = rand_fp(50, 127);
-            v.b[i] = rand_fp(60, 127);
+            v.a[i] = rand_fp(400, 1023);
+            v.b[i] = rand_fp(500, 1023);
           end else begin
-            v.a[i] = rand_fp(-126, -60);
-            v.b[i] = rand_fp(-80, -20);
+            v.a[i] = rand_fp(-1022, -500);
+            v.b[i] = rand_fp(-600, -200);
           end
         end
       end
-      // zeros, negative zeros and denormals
+      // zeros, negative zeros and fractions under a zero exponent
       8: begin
         for (i = 0; i < terms; i++) begin
-          if ($urandom_range(0, 2) == 0) v.a[i] = {1'($urandom), 8'h00, 23'($urandom)};
-          if ($urandom_range(0, 3) == 0) v.b[i] = {1'($urandom), 31'h0};
+          if ($urandom_range(0, 2) == 0) v.a[i] = {1'($urandom), ExpW'(0), 23'($urandom)};
+          if ($urandom_range(0, 3) == 0) v.b[i] = {1'($urandom), (XfW - 1)'(0)};
         end
       end
       // a sum just below a power of two, which rounds up into the next binade
       9: begin
-        for (i = 0; i < terms; i++) v.a[i] = 32'h0;
-        v.a[0] = make_fp(1'($urandom), $urandom_range(0, 200) - 100, 23'h7f_ffff);
-        v.b[0] = 32'h3f80_0000;
+        for (i = 0; i < terms; i++) v.a[i] = '0;
+        v.a[0] = make_fp(1'($urandom), $urandom_range(0, 2040) - 1020, 23'h7f_ffff);
+        v.b[0] = One;
         if (terms > 1) begin
-          v.a[1]   = {v.a[0][31], v.a[0][30:23] - 8'($urandom_range(23, 26)), 23'($urandom)};
-          v.b[1]   = 32'h3f80_0000;
+          v.a[1] = {
+            v.a[0][XfW-1], v.a[0][FracW+:ExpW] - ExpW'($urandom_range(23, 26)), 23'($urandom)
+          };
+          v.b[1] = One;
           v.neg[1] = v.neg[0];
+        end
+      end
+      // sums near the top or the bottom of the range, now and then under a cancelling pair
+      // whose products lie beyond it
+      10: begin
+        target = $urandom_range(0, 1) == 1 ? 1023 - $urandom_range(0, 3) :
+            -1022 + $urandom_range(0, 3);
+        for (i = 0; i < terms; i++) begin
+          v.b[i] = rand_operand(-30, 30);
+          v.a[i] = rand_operand(target - exp_of(v.b[i]) + int'(Bias) - 3,
+                                target - exp_of(v.b[i]) + int'(Bias));
+        end
+        if (terms >= 3 && $urandom_range(0, 1) == 1) begin
+          v.a[0]   = rand_fp(target > 0 ? 700 : -1022, target > 0 ? 1023 : -700);
+          v.b[0]   = rand_fp(target > 0 ? 600 : -1022, target > 0 ? 1023 : -600);
+          v.a[1]   = v.a[0];
+          v.b[1]   = v.b[0];
+          v.neg[1] = !v.neg[0];
+        end
+      end
+      // the span of a hit's intermediates, 2^-745 to 2^555
+      11: begin
+        for (i = 0; i < terms; i++) begin
+          v.a[i] = rand_operand(-400, 300);
+          v.b[i] = rand_operand(-345, 255);
         end
       end
       default: ;
@@ -404,17 +475,31 @@ module tb_krl_fp_sop;
   int directed[NumSets];
   int zero_bands[NumSets];
 
-  task automatic check_res(int set, vector_t v, logic [31:0] got);
+  // Both ends of the exponent range, over all sets
+  localparam int EndBinades = 16;
+  int top_results, bottom_results, saturated, flushed, huge_products, tiny_products;
+
+  task automatic check_res(int set, vector_t v, xf_bits_t got);
     sop_model_t m;
     m = v.model;
     checked[set]++;
     if (v.kind >= 100) directed[set]++;
-    if (m.lost > 0 && m.exact != 0 && m.res == 32'h0 && magnitude_of(
+    if (m.lost > 0 && m.exact != 0 && m.res == '0 && magnitude_of(
             m.exact
-        ) >= (exact_t'(1) <<< (ScaleLog2 - 126))) begin
+        ) >= (exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias)))) begin
       zero_bands[set]++;
     end
     lost_counts[set][m.lost>2?3 : m.lost]++;
+    if (exp_of(m.res) >= ExpTop - EndBinades && exp_of(m.res) < ExpTop) top_results++;
+    if (exp_of(m.res) > 0 && exp_of(m.res) <= EndBinades) bottom_results++;
+    if (exp_of(m.res) == ExpTop) saturated++;
+    if (m.exact != 0 && magnitude_of(
+            m.exact
+        ) < (exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias)))) begin
+      flushed++;
+    end
+    if (m.exp_max >= 3 * int'(Bias)) huge_products++;
+    if (m.exp_max > 0 && m.exp_max <= int'(Bias)) tiny_products++;
     if (got !== m.res) begin
       fail($sformatf(
            "set %0d kind %0d res: got %h expected %h lost %0d a%s b%s",
@@ -435,7 +520,7 @@ module tb_krl_fp_sop;
     if (m.exact == 0) begin
       exact_zeros[set]++;
       if (m.lost > 0) lost_zeros[set]++;
-      if (got[30:0] != '0) fail($sformatf("set %0d: exact zero sum gave %h", set, got));
+      if (got[XfW-2:0] != '0) fail($sformatf("set %0d: exact zero sum gave %h", set, got));
     end
     if (m.lost == 0 && got !== m.exact_res) begin
       fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got, m.exact_res
@@ -449,35 +534,46 @@ module tb_krl_fp_sop;
     end
     if (m.lost > 0 && !within_bound(got, m)) begin
       fail($sformatf(
-           "set %0d kind %0d: %h is %0d lost units or more from the exact sum",
+           "set %0d kind %0d: %h is %0d lost units or more from the exact sum, a%s b%s",
            set,
            v.kind,
            got,
-           m.lost
+           m.lost,
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
            ));
     end
   endtask
 
   // A result with lost products lies less than k window units plus half its ulp from the
-  // exact sum, and a zero one less than k units (one when k is 1) unless it was flushed.
-  function automatic bit within_bound(logic [31:0] got, sop_model_t m);
+  // exact sum, and a zero one less than k units (one when k is 1) unless it was flushed. An
+  // infinity needs a sum near the top of the range, or window units that large.
+  function automatic bit within_bound(xf_bits_t got, sop_model_t m);
     /* verilator no_inline_task */
     exact_t value, bound, tiny;
-    tiny  = exact_t'(1) <<< (ScaleLog2 - 126);
+    int exponent;
+    exponent = exp_of(got) - int'(Bias);
+    tiny = exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias));
     bound = exact_t'(m.lost) <<< m.unit_log2;
-    if (got[30:23] == 8'hff) return magnitude_of(m.exact) >= (exact_t'(1) <<< (ScaleLog2 + 127));
-    if (got[30:23] == 8'h00) return magnitude_of(m.exact) < bound || magnitude_of(m.exact) < tiny;
-    value = exact_t'({1'b1, got[22:0]}) <<< (int'(got[30:23]) - 150 + ScaleLog2);
-    if (got[31]) value = -value;
-    bound += exact_t'(1) <<< (int'(got[30:23]) - 151 + ScaleLog2);
+    if (exp_of(got) == ExpTop) begin
+      return magnitude_of(m.exact) + bound >= (exact_t'(1) <<< (ScaleLog2 + int'(Bias)));
+    end
+    if (exp_of(got) == 0) return magnitude_of(m.exact) < bound || magnitude_of(m.exact) < tiny;
+    value = exact_t'({1'b1, got[FracW-1:0]}) <<< (exponent - int'(FracW) + ScaleLog2);
+    if (got[XfW-1]) value = -value;
+    bound += exact_t'(1) <<< (exponent - int'(FracW) - 1 + ScaleLog2);
     return magnitude_of(value - m.exact) < bound;
   endfunction
 
-  task automatic check_low(int set, vector_t v, logic [31:0] got);
+  task automatic check_low(int set, vector_t v, xf_bits_t got);
     sop_model_t m;
     m = v.model;
     if (!SetHasLow[set]) begin
-      if (got !== 32'h0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
+      if (got !== '0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
       return;
     end
     if (got !== m.res_lo) begin
@@ -507,9 +603,9 @@ module tb_krl_fp_sop;
     localparam int unsigned Terms = SetTerms[s];
 
     // b starts at 1.0, because the operator checks it for a power of two from the first clock
-    logic [Terms-1:0][31:0] a, b = {Terms{32'h3f80_0000}};
+    logic [Terms-1:0][XfW-1:0] a, b = {Terms{One}};
     logic [Terms-1:0] neg;
-    logic [31:0] res, res_lo;
+    xf_bits_t res, res_lo;
     vector_t pending[$], low_pending[$];
     int directed_index = 0;
 
@@ -568,6 +664,15 @@ module tb_krl_fp_sop;
              lost_counts[s][2], lost_counts[s][3]);
       $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
                exact_zeros[s], lost_zeros[s], zero_bands[s]);
+    end
+    $display("range ends: %0d results in the top %0d binades and %0d in the bottom ones,",
+             top_results, EndBinades, bottom_results);
+    $display("  %0d saturated, %0d exact sums below the range, largest product above 2^1023",
+             saturated, flushed);
+    $display("  in %0d sums and below 2^-1021 in %0d", huge_products, tiny_products);
+    if (top_results == 0 || bottom_results == 0 || saturated == 0 || flushed == 0 ||
+        huge_products == 0 || tiny_products == 0) begin
+      fail("an end of the exponent range was not reached");
     end
     if (errors == 0) $display("PASS krl_fp_sop: exact model");
     else $display("FAIL krl_fp_sop: %0d errors", errors);
