@@ -1,4 +1,4 @@
-// SFU unit testbench: exhaustive binades, binade edges, random operands, reset
+// SFU unit testbench: exhaustive binades, binade edges, random xf operands, reset
 //
 // Every lane of the SFU gets only the functions the configuration gives it. One
 // more lane, built with all three functions, takes a random mix beside them.
@@ -19,7 +19,10 @@ module tb_krl_sfu;
   localparam int unsigned NumLanes = sfu_num_lanes(TbCfg);
   localparam int unsigned LaneAny = NumLanes;
   localparam int unsigned TbLanes = NumLanes + 1;
-  localparam int unsigned MantW = 23;
+  localparam int unsigned MantW = XfFracW;
+  localparam int ExpTop = (1 << XfExpW) - 1;
+  // A reciprocal of 2^1022 or more is below the xf range, which the lane asserts against.
+  localparam int RcpExpLimit = 2 * int'(XfBias) - 2;
   localparam int unsigned HistDepth = 8;
   localparam real Ulp = 1.0 / (2.0 ** LogFracW);
   localparam real ErrBound = 1.0;  // units of 2^-20
@@ -29,26 +32,37 @@ module tb_krl_sfu;
   localparam logic signed [SfuExpW-1:0] ExpMax = {1'b0, {(SfuExpW - 1) {1'b1}}};
   localparam logic [SfuMantW-1:0] MantOne = SfuMantW'(1) << LogFracW;
 
-  // Sweep lanes: log2 in [1, 2), rcp, rsqrt of even and odd exponent, log2 near the bottom
+  // Sweep lanes: log2 in [1, 2), rcp, rsqrt of even and odd exponent, log2 in the bottom and
+  // the top binade of the range
   localparam int unsigned LaneLog = 0;
   localparam int unsigned LaneRcp = 2;
   localparam int unsigned LaneRsqrtEven = 4;
   localparam int unsigned LaneRsqrtOdd = 5;
   localparam int unsigned LaneLogLow = 1;
-  localparam int unsigned NumSweepLanes = 5;
+  localparam int unsigned LaneLogHigh = 3;
+  localparam int unsigned NumSweepLanes = 6;
   localparam int unsigned SweepLane[NumSweepLanes] = '{
       LaneLog,
       LaneRcp,
       LaneRsqrtEven,
       LaneRsqrtOdd,
-      LaneLogLow
+      LaneLogLow,
+      LaneLogHigh
   };
-  localparam logic [7:0] SweepExp[NumSweepLanes] = '{8'd127, 8'd127, 8'd127, 8'd128, 8'd1};
+  localparam logic [XfExpW-1:0] SweepExp[NumSweepLanes] = '{
+      XfExpW'(XfBias),
+      XfExpW'(XfBias),
+      XfExpW'(XfBias),
+      XfExpW'(XfBias + 1),
+      XfExpW'(1),
+      XfExpW'(ExpTop - 1)
+  };
   localparam krl_sfu_op_e SweepOp[NumSweepLanes] = '{
       KrlSfuLog2,
       KrlSfuRcp,
       KrlSfuRsqrt,
       KrlSfuRsqrt,
+      KrlSfuLog2,
       KrlSfuLog2
   };
 
@@ -96,16 +110,16 @@ module tb_krl_sfu;
   logic mono_on[TbLanes];
   logic mono_have[TbLanes];
   krl_log_t mono_prev[TbLanes];
-  logic [Fp32W-1:0] mono_prev_in[TbLanes];
+  xf_t mono_prev_in[TbLanes];
   longint unsigned mono_steps = 0;
 
-  function automatic real fp_value(logic [Fp32W-1:0] bits, output int e_unbiased, output real y);
-    e_unbiased = int'(bits[30:23]) - 127;
+  function automatic real fp_value(xf_t bits, output int e_unbiased, output real y);
+    e_unbiased = int'(bits[XfFracW+:XfExpW]) - int'(XfBias);
     y = 1.0 + real'(bits[MantW-1:0]) / $pow(2.0, real'(MantW));
     return y * $pow(2.0, real'(e_unbiased));
   endfunction
 
-  task automatic fail(string what, int unsigned lane, logic [Fp32W-1:0] operand);
+  task automatic fail(string what, int unsigned lane, xf_t operand);
     errors++;
     if (errors <= 20) begin
       $display("ERROR lane %0d operand %08h: %s", lane, operand, what);
@@ -122,8 +136,8 @@ module tb_krl_sfu;
     real  err;
     real  got_mant;
     int   scale;
-    zero_in = sent.operand[30:23] == 8'h00;
-    inf_in  = sent.operand[30:23] == 8'hff;
+    zero_in = sent.operand[XfFracW+:XfExpW] == '0;
+    inf_in  = sent.operand[XfFracW+:XfExpW] == '1;
     if (got.valid !== 1'b1) begin
       fail("missing response", lane, sent.operand);
       return;
@@ -208,7 +222,7 @@ module tb_krl_sfu;
     cycle++;
   endtask
 
-  function automatic krl_sfu_req_t make_req(krl_sfu_op_e op, logic [Fp32W-1:0] operand);
+  function automatic krl_sfu_req_t make_req(krl_sfu_op_e op, xf_t operand);
     krl_sfu_req_t r;
     r.valid = 1'b1;
     r.op = op;
@@ -216,13 +230,17 @@ module tb_krl_sfu;
     return r;
   endfunction
 
-  // A random function among those the lane serves
+  // A random function among those the lane serves, on an operand of any exponent
   function automatic krl_sfu_req_t random_req(int unsigned lane);
-    logic [Fp32W-1:0] operand;
+    xf_t operand;
     krl_sfu_op_e op;
-    operand = $urandom();
     op = krl_sfu_op_e'($urandom_range(2, 0));
     while (!serves(lane, op)) op = krl_sfu_op_e'($urandom_range(2, 0));
+    operand = XfW'({$urandom(), $urandom()});
+    while (op == KrlSfuRcp && int'(operand[XfFracW+:XfExpW]) >= RcpExpLimit
+           && int'(operand[XfFracW+:XfExpW]) < ExpTop) begin
+      operand[XfFracW+:XfExpW] = XfExpW'($urandom());
+    end
     return make_req(op, operand);
   endfunction
 
@@ -259,7 +277,7 @@ module tb_krl_sfu;
     for (int unsigned lane = 0; lane < TbLanes; lane++) mono_on[lane] = 1'b0;
   endtask
 
-  // Ascending operands around every binade edge, zero_in to infinity
+  // Ascending operands around every binade edge, zero to infinity
   task automatic edges();
     krl_sfu_req_t next[TbLanes];
     logic [MantW-1:0] near_edge[5];
@@ -267,12 +285,15 @@ module tb_krl_sfu;
     mono_on[LaneLog] = 1'b1;
     mono_have[LaneLog] = 1'b0;
     for (int unsigned lane = 0; lane < TbLanes; lane++) next[lane] = '0;
-    for (int unsigned e = 0; e <= 255; e++) begin
+    for (int e = 0; e <= ExpTop; e++) begin
       for (int unsigned k = 0; k < 5; k++) begin
-        if (e == 255 && k > 0) break;
-        next[LaneLog] = make_req(KrlSfuLog2, {1'b0, 8'(e), near_edge[k]});
-        next[LaneRcp] = make_req(KrlSfuRcp, {1'b1, 8'(e), near_edge[k]});
-        next[LaneRsqrtEven] = make_req(KrlSfuRsqrt, {1'b0, 8'(e), near_edge[k]});
+        if (e == ExpTop && k > 0) break;
+        next[LaneLog] = make_req(KrlSfuLog2, {1'b0, XfExpW'(e), near_edge[k]});
+        next[LaneRcp] = '0;
+        if (e < RcpExpLimit || e == ExpTop) begin
+          next[LaneRcp] = make_req(KrlSfuRcp, {1'b1, XfExpW'(e), near_edge[k]});
+        end
+        next[LaneRsqrtEven] = make_req(KrlSfuRsqrt, {1'b0, XfExpW'(e), near_edge[k]});
         step(next);
       end
     end
