@@ -29,7 +29,7 @@ module krl_cone_update
 
   localparam int unsigned Latency = 3;
 
-  // Sums carry two fraction bits below s8.20 and reach about 17 * 2^28
+  // Sums carry two fraction bits below s10.20 and stay within +/-2,500, far inside +/-2^13
   localparam int unsigned ExtraFracW = 2;
   localparam int unsigned SumFracW = LogFracW + ExtraFracW;
   localparam int unsigned SumW = LogW + 5;
