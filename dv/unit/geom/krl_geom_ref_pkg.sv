@@ -1,4 +1,4 @@
-// Reference arithmetic for the geometry testbench: double-double sums and FP32 rounding
+// Reference arithmetic for the geometry testbench: double-double sums, FP32 and xf rounding
 package krl_geom_ref_pkg;
 
   localparam int unsigned FracW = 23;
@@ -56,6 +56,66 @@ package krl_geom_ref_pkg;
     if (exponent > int'(ExpBias)) return {sign, 8'hff, 23'h0};
     if (exponent < 1 - int'(ExpBias)) return {sign, 31'h0};
     return {sign, 8'(exponent + ExpBias), frac[22:0]};
+  endfunction
+
+  // xf bits to real: the exponent and bias are those of a double
+  function automatic real xf_to_real(logic [34:0] f);
+    if (f[33:23] == 11'h000) return f[34] ? -0.0 : 0.0;
+    return $bitstoreal({f[34], f[33:23], f[22:0], 29'b0});
+  endfunction
+
+  // FP32 bits to xf, exact, denormals read as zero
+  function automatic logic [34:0] fp_to_xf(logic [31:0] f);
+    if (f[30:23] == 8'h00) return {f[31], 34'h0};
+    return {f[31], 11'(int'(f[30:23]) - ExpBias + DoubleBias), f[22:0]};
+  endfunction
+
+  // hi + lo rounded once to xf, nearest even, with the xf exponent limits
+  function automatic logic [34:0] dd_to_xf(dd_t x);
+    logic [63:0] bits;
+    logic sign, guard, rest, up;
+    int exponent;
+    logic [23:0] frac;
+    if (x.hi == 0.0) return 35'h0;
+    bits = $realtobits(x.hi);
+    sign = bits[63];
+    exponent = int'(bits[62:52]) - DoubleBias;
+    frac = {1'b0, bits[51:29]};
+    guard = bits[28];
+    rest = |bits[27:0];
+    if (guard && !rest) begin
+      if (x.lo == 0.0) up = frac[0];
+      else up = (x.lo > 0.0) != sign;
+    end else begin
+      up = guard;
+    end
+    frac = frac + 24'(up);
+    if (frac[23]) exponent++;
+    if (exponent >= int'(DoubleBias)) return {sign, 11'h7ff, 23'h0};
+    if (exponent <= -int'(DoubleBias)) return {sign, 34'h0};
+    return {sign, 11'(exponent + DoubleBias), frac[22:0]};
+  endfunction
+
+  function automatic logic [34:0] real_to_xf(real x);
+    dd_t d;
+    d.hi = x;
+    d.lo = 0.0;
+    return dd_to_xf(d);
+  endfunction
+
+  // xf unit in the last place at the magnitude of x
+  function automatic real xf_ulp_of(real x);
+    logic [63:0] bits;
+    bits = $realtobits(x);
+    return $pow(2.0, int'(bits[62:52]) - int'(DoubleBias) - int'(FracW));
+  endfunction
+
+  // Error of an xf result against hi + lo, in units of the xf ulp of the exact value
+  function automatic real xf_ulp_error(logic [34:0] got, dd_t x);
+    real diff;
+    if (x.hi == 0.0) return xf_to_real(got) == 0.0 ? 0.0 : 1.0e9;
+    diff = (xf_to_real(got) - x.hi) - x.lo;
+    return abs_real(diff) / xf_ulp_of(x.hi);
   endfunction
 
   function automatic logic [31:0] real_to_fp(real x);

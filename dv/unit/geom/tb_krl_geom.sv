@@ -1,4 +1,4 @@
-// Unit testbench of the FP32 operators and both geometry phases
+// Unit testbench of the xf operators and both geometry phases
 module tb_krl_geom;
   import krl_pkg::*;
   import krl_geom_ref_pkg::*;
@@ -38,6 +38,11 @@ module tb_krl_geom;
     return x == y;
   endfunction
 
+  function automatic bit same_xf(xf_t x, xf_t y);
+    if (x[XfW-2:0] == '0 && y[XfW-2:0] == '0) return 1'b1;
+    return x == y;
+  endfunction
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
@@ -51,7 +56,8 @@ module tb_krl_geom;
     logic [31:0] b;
   } diff_vec_t;
 
-  logic [31:0] td_a, td_b, td_hi, td_lo;
+  logic [31:0] td_a, td_b;
+  xf_t td_hi, td_lo;
   diff_vec_t td_queue[$];
   int td_checked = 0;
 
@@ -98,18 +104,15 @@ module tb_krl_geom;
     return v;
   endfunction
 
-  task automatic check_diff(diff_vec_t v, logic [31:0] hi, logic [31:0] lo);
+  // The difference of two FP32 values is exact in a double-double, and xf holds both parts.
+  task automatic check_diff(diff_vec_t v, xf_t hi, xf_t lo);
     dd_t exact, rest;
-    logic [31:0] hi_ref, lo_ref;
+    xf_t hi_ref, lo_ref;
     exact  = two_sum(fp_to_real(v.a), -fp_to_real(v.b));
-    hi_ref = dd_to_fp(exact);
-    if (hi_ref[30:23] == 8'hff || hi_ref[30:23] == 8'h00) begin
-      lo_ref = 32'h0;
-    end else begin
-      rest   = two_sum(exact.hi - fp_to_real(hi_ref), exact.lo);
-      lo_ref = dd_to_fp(rest);
-    end
-    if (!same_fp(hi, hi_ref) || !same_fp(lo, lo_ref)) begin
+    hi_ref = dd_to_xf(exact);
+    rest   = two_sum(exact.hi - xf_to_real(hi_ref), exact.lo);
+    lo_ref = dd_to_xf(rest);
+    if (!same_xf(hi, hi_ref) || !same_xf(lo, lo_ref)) begin
       fail($sformatf("two_diff %h - %h: got %h %h, expected %h %h", v.a, v.b, hi, lo, hi_ref, lo_ref
            ));
     end
@@ -183,8 +186,9 @@ module tb_krl_geom;
         v.neg[1] = 1'b0;
         v.a[1]   = {v.a[0][31], v.a[0][30:23] - 8'd24, 23'h0};
       end
-      // overflow and underflow
+      // far beyond the FP32 range at both ends, so products lose bits below the window
       6: begin
+        v.strict = 1'b0;
         for (int i = 0; i < terms; i++) begin
           if ($urandom_range(0, 1) == 1) begin
             v.a[i] = rand_fp(60, 127);
@@ -230,44 +234,44 @@ module tb_krl_geom;
   int sop_not_nearest[5] = '{0, 0, 0, 0, 0};
   real sop_worst_loose[5] = '{0.0, 0.0, 0.0, 0.0, 0.0};
 
-  task automatic check_sop(int index, sop_vec_t v, logic [31:0] got);
+  task automatic check_sop(int index, sop_vec_t v, xf_t got);
     dd_t exact;
-    logic [31:0] expected;
+    xf_t expected;
     real err;
     exact = sum_products(v.a, v.b, v.neg);
-    expected = dd_to_fp(exact);
+    expected = dd_to_xf(exact);
     sop_checked[index]++;
     if (v.strict) begin
-      if (!same_fp(got, expected)) begin
+      if (!same_xf(got, expected)) begin
         fail($sformatf("sop%0d: got %h expected %h (%e)", v.a.size(), got, expected, exact.hi));
       end
     end else begin
       sop_loose[index]++;
-      if (!same_fp(got, expected)) sop_not_nearest[index]++;
-      if (expected[30:23] != 8'h00 && expected[30:23] != 8'hff) begin
-        err = ulp_error(got, exact);
+      if (!same_xf(got, expected)) sop_not_nearest[index]++;
+      if (expected[XfW-2:0] != '0) begin
+        err = xf_ulp_error(got, exact);
         if (err > sop_worst_loose[index]) sop_worst_loose[index] = err;
         if (err > 1.0) fail($sformatf("sop%0d wide: %f ulp", v.a.size(), err));
       end
     end
   endtask
 
-  logic [7:0][31:0] sop8_a, sop8_b;
-  logic [ 7:0] sop8_neg;
-  logic [31:0] sop8_res;
-  logic [2:0][31:0] sop3_a, sop3_b;
-  logic [ 2:0] sop3_neg;
-  logic [31:0] sop3_res;
-  logic [1:0][31:0] sop2_a, sop2_b;
-  logic [ 1:0] sop2_neg;
-  logic [31:0] sop2_res;
+  xf_t [7:0] sop8_a, sop8_b;
+  logic [7:0] sop8_neg;
+  xf_t sop8_res;
+  xf_t [2:0] sop3_a, sop3_b;
+  logic [2:0] sop3_neg;
+  xf_t sop3_res;
+  xf_t [1:0] sop2_a, sop2_b;
+  logic [1:0] sop2_neg;
+  xf_t sop2_res;
   // b starts at 1.0, because the unit checks it for a power of two from the first clock
-  logic [3:0][31:0] sop4p_a, sop4p_b = {4{32'h3f80_0000}};
-  logic [ 3:0] sop4p_neg;
-  logic [31:0] sop4p_res;
-  logic [31:0] mul_a, mul_b;
+  xf_t [3:0] sop4p_a, sop4p_b = {4{XfOne}};
+  logic [3:0] sop4p_neg;
+  xf_t sop4p_res;
+  xf_t mul_a, mul_b;
   logic mul_neg;
-  logic [31:0] mul_res;
+  xf_t mul_res;
   sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$], mul_queue[$];
 
   krl_fp_sop #(
@@ -355,14 +359,14 @@ module tb_krl_geom;
     v = gen_sop(4);
     for (int i = 0; i < 4; i++) begin
       v.b[i] = {v.b[i][31:23], 23'h0};
-      sop4p_a[i]   <= v.a[i];
-      sop4p_b[i]   <= v.b[i];
+      sop4p_a[i]   <= fp_to_xf(v.a[i]);
+      sop4p_b[i]   <= fp_to_xf(v.b[i]);
       sop4p_neg[i] <= v.neg[i];
     end
     sop4p_queue.push_back(v);
     v = gen_mul();
-    mul_a   <= v.a[0];
-    mul_b   <= v.b[0];
+    mul_a   <= fp_to_xf(v.a[0]);
+    mul_b   <= fp_to_xf(v.b[0]);
     mul_neg <= v.neg[0];
     mul_queue.push_back(v);
   end
@@ -375,24 +379,24 @@ module tb_krl_geom;
     v = gen_sop(8);
     if (cycle % 1024 == 512) v = gen_sop_carry(8, cycle / 1024);
     for (int i = 0; i < 8; i++) begin
-      sop8_a[i]   <= v.a[i];
-      sop8_b[i]   <= v.b[i];
+      sop8_a[i]   <= fp_to_xf(v.a[i]);
+      sop8_b[i]   <= fp_to_xf(v.b[i]);
       sop8_neg[i] <= v.neg[i];
     end
     sop8_queue.push_back(v);
     v = gen_sop(3);
     if (cycle % 1024 == 512) v = gen_sop_carry(3, cycle / 1024);
     for (int i = 0; i < 3; i++) begin
-      sop3_a[i]   <= v.a[i];
-      sop3_b[i]   <= v.b[i];
+      sop3_a[i]   <= fp_to_xf(v.a[i]);
+      sop3_b[i]   <= fp_to_xf(v.b[i]);
       sop3_neg[i] <= v.neg[i];
     end
     sop3_queue.push_back(v);
     v = gen_sop(2);
     if (cycle % 1024 == 512) v = gen_sop_carry(2, cycle / 1024);
     for (int i = 0; i < 2; i++) begin
-      sop2_a[i]   <= v.a[i];
-      sop2_b[i]   <= v.b[i];
+      sop2_a[i]   <= fp_to_xf(v.a[i]);
+      sop2_b[i]   <= fp_to_xf(v.b[i]);
       sop2_neg[i] <= v.neg[i];
     end
     sop2_queue.push_back(v);
@@ -442,8 +446,8 @@ module tb_krl_geom;
   } pos_item_t;
 
   pos_item_t pos_queue[$];
-  logic [2:0][31:0] cross_seen[$];
-  logic [31:0] dd_seen[$], cd_seen[$], cc_seen[$], whit_seen[$];
+  xf_t [2:0] cross_seen[$];
+  xf_t dd_seen[$], cd_seen[$], cc_seen[$], whit_seen[$];
   int pos_checked = 0;
   int pos_grazing = 0;
   int cross_not_nearest = 0;
@@ -523,8 +527,8 @@ module tb_krl_geom;
 
   task automatic check_pos(pos_item_t item);
     dd_t e1[3], e2[3], c[3], cc, cd, dd, whit, cc_dut, cd_dut;
-    logic [2:0][31:0] c_got;
-    logic [31:0] dd_got, cd_got, cc_got, whit_got;
+    xf_t [2:0] c_got;
+    xf_t dd_got, cd_got, cc_got, whit_got, whit_ref;
     real err, dir_len, c_len, nd, tol;
     real dir[3];
     c_got = cross_seen.pop_front();
@@ -541,14 +545,14 @@ module tb_krl_geom;
     c[1] = exact_cross(e1[2], e2[0], e1[0], e2[2]);
     c[2] = exact_cross(e1[0], e2[1], e1[1], e2[0]);
     for (int k = 0; k < 3; k++) begin
-      if (!same_fp(c_got[k], dd_to_fp(c[k]))) cross_not_nearest++;
-      err = ulp_error(c_got[k], c[k]);
+      if (!same_xf(c_got[k], dd_to_xf(c[k]))) cross_not_nearest++;
+      err = xf_ulp_error(c_got[k], c[k]);
       track(worst_cross, err);
       if (err > 1.0) fail($sformatf("c[%0d] off by %f ulp", k, err));
     end
     if (item.thin) begin
-      thin_cz = fp_to_real(c_got[2]);
-      thin_cz_err = ulp_error(c_got[2], c[2]);
+      thin_cz = xf_to_real(c_got[2]);
+      thin_cz_err = xf_ulp_error(c_got[2], c[2]);
     end
 
     // Dot products against the exact values and against the exact sums of the rounded c
@@ -562,40 +566,43 @@ module tb_krl_geom;
       cc = dd_add(cc, dd_mul(c[k], c[k]));
       cd = dd_add(cd, dd_mul(c[k], dd_of(dir[k])));
       dd = dd_add(dd, two_prod(dir[k], dir[k]));
-      cc_dut = dd_add(cc_dut, two_prod(fp_to_real(c_got[k]), fp_to_real(c_got[k])));
-      cd_dut = dd_add(cd_dut, two_prod(fp_to_real(c_got[k]), dir[k]));
+      cc_dut = dd_add(cc_dut, two_prod(xf_to_real(c_got[k]), xf_to_real(c_got[k])));
+      cd_dut = dd_add(cd_dut, two_prod(xf_to_real(c_got[k]), dir[k]));
     end
     c_len = $sqrt(cc.hi);
     dir_len = $sqrt(dd.hi);
     nd = (c_len == 0.0) ? 0.0 : abs_real(cd.hi) / (c_len * dir_len);
 
-    err = ulp_error(dd_got, dd);
+    err = xf_ulp_error(dd_got, dd);
     track(worst_dd, err);
     if (err > 0.5) fail($sformatf("d.d off by %f ulp", err));
     if (cc_dut.hi != 0.0) begin
-      err = ulp_error(cc_got, cc_dut);
+      err = xf_ulp_error(cc_got, cc_dut);
       track(worst_cc, err);
       if (err > 0.5) fail($sformatf("c.c off by %f ulp from its rounded c", err));
-      track(worst_cc_exact, ulp_error(cc_got, cc));
+      track(worst_cc_exact, xf_ulp_error(cc_got, cc));
     end
     if (cd_dut.hi != 0.0) begin
-      err = ulp_error(cd_got, cd_dut);
+      err = xf_ulp_error(cd_got, cd_dut);
       track(worst_cd, err);
       if (err > 0.5) fail($sformatf("c.d off by %f ulp from its rounded c", err));
     end
 
     whit = dd_add(two_prod(fp_to_real(item.in.gamma), fp_to_real(item.in.t)),
                   dd_of(fp_to_real(item.in.w)));
-    if (!same_fp(whit_got, dd_to_fp(whit))) whit_not_nearest++;
-    track(worst_whit, ulp_error(whit_got, whit));
+    // w_hit is rounded once and flushed below 2^-126
+    whit_ref = dd_to_xf(whit);
+    if (abs_real(xf_to_real(whit_ref)) < $pow(2.0, -126)) whit_ref = '0;
+    if (!same_xf(whit_got, whit_ref)) whit_not_nearest++;
+    if (whit_ref[XfW-2:0] != '0) track(worst_whit, xf_ulp_error(whit_got, whit));
 
     // Cone table row
     if (pos_out_tag != item.tag) fail("position tag");
     if (pos_out.gamma != item.in.gamma) fail("gamma passthrough");
-    if (pos_out.w_hit != whit_got) fail("w_hit differs from the value sent to the SFU");
-    if (pos_out.w_zero != (whit_got[30:23] == 8'h00)) fail("w_zero");
-    if (pos_out.cc_zero != (cc_got[30:23] == 8'h00)) fail("cc_zero");
-    if (pos_out.cd_zero != (cd_got[30:23] == 8'h00)) fail("cd_zero");
+    if (pos_out.w_hit != xf_to_fp32(whit_got)) fail("w_hit differs from the value sent to the SFU");
+    if (pos_out.w_zero != (whit_got[XfW-2:0] == '0)) fail("w_zero");
+    if (pos_out.cc_zero != (abs_real(xf_to_real(cc_got)) < $pow(2.0, -126))) fail("cc_zero");
+    if (pos_out.cd_zero != (cd_got[XfW-2:0] == '0)) fail("cd_zero");
     if (whit.hi != 0.0 && !pos_out.w_zero) begin
       err = abs_real(log_of(pos_out.log_w) - log2_real(whit.hi));
       track(worst_log_w, err);
@@ -704,7 +711,7 @@ module tb_krl_geom;
   } attr_item_t;
 
   attr_item_t attr_queue[$];
-  logic [31:0] auv_seen[$], area_seen[$];
+  xf_t auv_seen[$], area_seen[$];
   int attr_checked = 0, attr_errors_seen = 0, attr_zero_seen = 0;
   int auv_not_nearest = 0;
   real worst_auv = 0.0, worst_log_auv = 0.0, worst_log_wh = 0.0;
@@ -757,7 +764,7 @@ module tb_krl_geom;
 
   task automatic check_attr(attr_item_t item);
     logic [31:0] uv[3][2];
-    logic [31:0] auv_got, area_got;
+    xf_t auv_got, area_got;
     dd_t du1, dv1, du2, dv2, auv;
     real area, err;
     bit record_err;
@@ -783,7 +790,7 @@ module tb_krl_geom;
     if (attr_out.cone != expected_cone) fail("cone passthrough");
     if (attr_out.record_err != record_err) fail("record_err");
     area = real'(32'(item.in.desc.width_m1) + 1) * real'(32'(item.in.desc.height_m1) + 1);
-    if (area_got != real_to_fp(area)) fail($sformatf("W*H %h for %f", area_got, area));
+    if (area_got != real_to_xf(area)) fail($sformatf("W*H %h for %f", area_got, area));
     err = abs_real(log_of(attr_out.log_wh) - log2_real(area));
     track(worst_log_wh, err);
     if (err > LogTol) fail($sformatf("log_wh off by %e", err));
@@ -795,11 +802,13 @@ module tb_krl_geom;
       du2 = two_sum(fp_to_real(uv[2][0]), -fp_to_real(uv[0][0]));
       dv2 = two_sum(fp_to_real(uv[2][1]), -fp_to_real(uv[0][1]));
       auv = exact_cross(du1, dv2, du2, dv1);
-      if (!same_fp(auv_got, dd_to_fp(auv))) auv_not_nearest++;
-      err = ulp_error(auv_got, auv);
+      if (!same_xf(auv_got, dd_to_xf(auv))) auv_not_nearest++;
+      err = xf_ulp_error(auv_got, auv);
       track(worst_auv, err);
       if (err > 1.0) fail($sformatf("A_uv off by %f ulp", err));
-      if (attr_out.auv_zero != (auv_got[30:23] == 8'h00)) fail("auv_zero");
+      if (attr_out.auv_zero != (abs_real(xf_to_real(auv_got)) < $pow(2.0, -126))) begin
+        fail("auv_zero");
+      end
       if (attr_out.auv_zero) begin
         attr_zero_seen++;
       end else begin

@@ -17,12 +17,12 @@ module tb_krl_sfu_model
     real value;
     rsp = '0;
     rsp.valid = req.valid;
-    rsp.is_zero = req.operand[30:23] == 8'h00;
-    rsp.is_inf = req.operand[30:23] == 8'hff;
+    rsp.is_zero = req.operand[XfFracW+:XfExpW] == '0;
+    rsp.is_inf = req.operand[XfFracW+:XfExpW] == '1;
     if (rsp.is_zero) begin
       rsp.log2 = {1'b1, {(LogW - 1) {1'b0}}};
     end else begin
-      value = log2_real(fp_to_real(req.operand)) * (2.0 ** LogFrac);
+      value = log2_real(xf_to_real(req.operand)) * (2.0 ** LogFrac);
       rsp.log2 = LogW'($rtoi(value + (value < 0.0 ? -0.5 : 0.5)));
     end
     return rsp;
