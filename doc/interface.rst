@@ -156,7 +156,7 @@ Number formats
 
    "FP32", "IEEE 754 binary32", "32", "Every geometric input and the outgoing cone"
    "λ", "signed 5.8 fixed point, two's complement", "14", "``lod``, ``lod_minor``, bias, clamps, n·d clamp"
-   "log", "signed 8.20 fixed point", "29", "Internal log2 values"
+   "log", "signed 10.20 fixed point", "31", "Internal log2 values"
 
 An s5.8 value v stands for v/256, so 0x0100 is 1.0, 0x3f00 is -1.0 and the
 range is -32.0 (0x2000) to 31.99609375 (0x1fff).
@@ -264,19 +264,22 @@ order and returns exactly once with its error status.
 
 Let L be log2, with L(0) = −∞. From the request and the record we form
 
-* the cone width at the hit, w_hit = w + γ·t (signed, a single FP32 rounding,
-  with a rounded result below 2^-126 flushed to a zero of the same sign),
+* the cone width at the hit, w_hit = w + γ·t (signed, rounded once to 24
+  significant bits with no exponent limit, and a rounded result below 2^-126
+  flushed to a zero of the same sign),
 * e1 = p1 − p0, e2 = p2 − p0 and c = e1 × e2, so \|c\| is twice the world area,
-* cc = c·c, cd = c·d and dd = d·d, so \|n·d\| = \|cd\| / sqrt(cc·dd). These are
-  FP32 values, so a world area whose cc falls below the FP32 normal range
-  (2^-126) counts as zero, which is far below the accuracy range. Before cd
+* cc = c·c, cd = c·d and dd = d·d, so \|n·d\| = \|cd\| / sqrt(cc·dd). Before cd
   and dd are formed, d is scaled by a power of two so that its largest
-  component lies in [1, 2). No result depends on the scale of d, and without
-  it dd would leave the FP32 range for \|d\| below 2^-63 or above 2^64. A
-  component more than 126 binades below the largest then counts as zero,
+  component lies in [1, 2). No result depends on the scale of d. A component
+  more than 126 binades below the largest then counts as zero,
 * du1 = u1 − u0, dv1 = v1 − v0, du2 = u2 − u0, dv2 = v2 − v0 and
   A_uv = du1·dv2 − du2·dv1, twice the texel area in normalized coordinates,
 * W and H from the descriptor.
+
+c, cc, cd, dd and A_uv are each rounded once to 24 significant bits with no
+exponent limit, so they keep their value however far they leave the FP32
+range. A world area counts as zero when cc is below 2^-126, and a UV area when
+\|A_uv\| is below 2^-126 (see the status table).
 
 The n·d term is clamped from below by the ``ND_CLAMP`` register (held as a log)::
 
@@ -308,8 +311,9 @@ Outgoing cone
 -------------
 
 For a hit whose request has ``secondary`` set and whose status is not an
-error, ``w_out`` = w_hit (FP32, signed, and +0.0 when w + γ·t is exactly zero)
-and ``gamma_out`` = γ + 2·κ·w_hit, where κ is the curvature estimate below. In
+error, ``w_out`` = w_hit rounded to FP32 (signed, ±infinity when \|w_hit\|
+reaches 2^128, and +0.0 when w + γ·t is exactly zero) and ``gamma_out`` =
+γ + 2·κ·w_hit rounded to FP32, where κ is the curvature estimate below. In
 a build without the curvature term κ = 0, so ``gamma_out`` = γ. For every
 other hit both fields are +0.0. Widths are signed throughout, so a reflected
 cone that focuses has ``w_out`` of one sign and, after its focus, w_hit of the
@@ -343,7 +347,10 @@ cone focuses at R/2).
 
 ``gamma_out`` must be within 2^-16 × (\|γ\| + 2·\|w_hit\|·K) + 2^-126 of the
 float64 value, where K = (\|n̂1 − n̂0\|·\|q1\| + \|n̂2 − n̂0\|·\|q2\|) / D bounds the
-cancellation in N. Equal normals must give ``gamma_out`` = γ exactly, bit for
+cancellation in N, and w_hit is the unlimited value above. A result whose
+magnitude reaches 2^128 is ±infinity and one below 2^-126 is a zero of its
+sign, so ``gamma_out`` may be ±infinity only where the float64 value plus the
+bound reaches 2^128·(1 − 2^-25). Equal normals must give ``gamma_out`` = γ exactly, bit for
 bit after flushing, so a zero keeps its sign.
 
 The sign of κ is not fixed close to the threshold of the side test. Where
