@@ -242,14 +242,20 @@ module tb_krl_cone_update;
     return res;
   endfunction
 
-  // Random log values, mostly in a range that keeps λ near the clamps
+  // Random log values, mostly in a range that keeps λ near the clamps, and now and then near
+  // the ends of s10.20 or across the logs of an xf hit (within +/-2^9)
   function automatic krl_log_t random_log();
     int unsigned pick;
     pick = $urandom_range(19, 0);
     if (pick == 0) return LogMin;
     if (pick == 1) return LogMax;
+    if (pick == 2) begin
+      return one_in(2) ? LogMin + krl_log_t'($urandom_range(2 ** LogFracW, 0)) :
+          LogMax - krl_log_t'($urandom_range(2 ** LogFracW, 0));
+    end
     if (pick < 5) return krl_log_t'($urandom());
-    if (pick < 8) return krl_log_t'($signed($urandom_range(2 ** 27, 0)) - 2 ** 26);
+    if (pick < 7) return krl_log_t'($signed($urandom_range(2 ** 30, 0)) - 2 ** 29);
+    if (pick < 9) return krl_log_t'($signed($urandom_range(2 ** 27, 0)) - 2 ** 26);
     return krl_log_t'($signed($urandom_range(2 ** 26, 0)) - 2 ** 25);
   endfunction
 
