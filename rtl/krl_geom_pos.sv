@@ -5,10 +5,11 @@
 // d.d and w_hit = w + gamma * t, and send their logarithms through two SFU
 // lanes. Everything after the edges is in xf, whose exponent holds every
 // intermediate of a screened hit. The direction is first scaled by a power of
-// two, which no result depends on. The curvature build adds q1, q2 and 2 * w_hit / D through a
-// third lane, and the anisotropic build adds the barycentric weights of the
-// projected direction. Hits arrive on even cycles, so every operator serves one
-// operation on each phase and the phase has a fixed latency with no stall.
+// two, which no result depends on. The curvature build adds q1, q2 and
+// 2 * w_hit / D through a third lane, and the anisotropic build adds the
+// barycentric weights of the projected direction. Hits arrive on even cycles,
+// so every operator serves one operation on each phase and the phase has a
+// fixed latency with no stall.
 module krl_geom_pos
   import krl_pkg::*;
 #(
