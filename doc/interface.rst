@@ -276,9 +276,9 @@ Let L be log2, with L(0) = −∞. From the request and the record we form
   A_uv = du1·dv2 − du2·dv1, twice the texel area in normalized coordinates,
 * W and H from the descriptor.
 
-c, cc, cd, dd and A_uv are each rounded once to 24 significant bits with no
-exponent limit, so they keep their value however far they leave the FP32
-range. A world area counts as zero when cc is below 2^-126, and a UV area when
+The components of c and the values cc, cd, dd and A_uv are each rounded once
+to 24 significant bits with no exponent limit, so they keep their value
+however far they leave the FP32 range. A world area counts as zero when cc is below 2^-126, and a UV area when
 \|A_uv\| is below 2^-126 (see the status table).
 
 The n·d term is clamped from below by the ``ND_CLAMP`` register (held as a log)::
