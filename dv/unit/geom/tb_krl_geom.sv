@@ -271,7 +271,7 @@ module tb_krl_geom;
   xf_t sop4p_res;
   xf_t mul_a, mul_b;
   logic mul_neg;
-  xf_t mul_res;
+  xf_t  mul_res;
   sop_vec_t sop8_queue[$], sop3_queue[$], sop2_queue[$], sop4p_queue[$], mul_queue[$];
 
   krl_fp_sop #(

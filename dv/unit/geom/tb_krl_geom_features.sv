@@ -1,4 +1,4 @@
-// Curvature term and major axis through both geometry phases and the cone update
+// Curvature term, major axis and range cases through both geometry phases and the cone update
 module tb_krl_geom_features #(
     parameter bit EnAniso = 1'b1,
     parameter bit EnCurv = 1'b1,
@@ -46,8 +46,44 @@ module tb_krl_geom_features #(
     SliverCase,
     Needle,
     NeedleCase,
+    RangeCase,
     NumKinds
   } kind_e;
+
+  // Directed hits whose intermediates leave the FP32 range
+  typedef enum int {
+    RangeBelowF,
+    RangeAboveF,
+    RangeCcBeyond,
+    RangeSpread,
+    RangeWhitBeyond,
+    RangeLowEdge,
+    RangeSliver,
+    RangeTermOverflow,
+    RangeTermFlush,
+    NumRangeCases
+  } range_e;
+
+  typedef enum int {
+    GammaAny,
+    GammaNear,
+    GammaExact,
+    GammaInfinite,
+    GammaZero
+  } gamma_check_e;
+
+  typedef struct {
+    krl_status_e  status;
+    gamma_check_e gamma;
+    real          gamma_value;
+    real          gamma_tol;
+    bit           axis;
+    real          axis_u;
+    real          axis_v;
+    bit           lod;
+    int           lod_code;
+    bit           w_out_inf;
+  } range_expect_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -176,6 +212,8 @@ module tb_krl_geom_features #(
     logic [TagW-1:0] tag;
     krl_cone_entry_t cone;
     longint unsigned cycle;
+    range_e          range_case;
+    range_expect_t   expectation;
   } hit_t;
 
   typedef real vec_t[3];
@@ -322,8 +360,235 @@ module tb_krl_geom_features #(
     return v;
   endfunction
 
+  function automatic fp32_t [2:0] power_vec(int ex, int ey, int ez, vec_t sign);
+    fp32_t [2:0] v;
+    int exponent[3];
+    exponent = '{ex, ey, ez};
+    for (int k = 0; k < 3; k++) begin
+      v[k] = sign[k] == 0.0 ? '0 : real_to_fp(sign[k] * pow2(exponent[k]));
+    end
+    return v;
+  endfunction
+
+  // Record words 0 to 8 in the order of the attribute record
+  function automatic krl_record_t record_of(logic [8:0][31:0] words);
+    krl_record_t rec;
+    for (int k = 0; k < 3; k++) begin
+      rec.uv[k][0] = words[2*k];
+      rec.uv[k][1] = words[2*k+1];
+      rec.nrm[k]   = words[6+k];
+    end
+    return rec;
+  endfunction
+
+  int unsigned range_next = 0;
+
+  // Cases b to e carry the inputs of the defect report and its float64 outputs. The others
+  // are built from powers of two, so their results follow by hand.
+  function automatic void range_hit(inout hit_t h);
+    range_expect_t x;
+    h.range_case = range_e'(range_next % NumRangeCases);
+    range_next++;
+    h.status_in = KrlStOk;
+    h.secondary = 1'b1;
+    h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
+    h.pos.gamma = '0;
+    h.pos.w = real_to_fp(1.0);
+    h.pos.t = real_to_fp(1.0);
+    h.rec = '0;
+    h.rec.uv = '{
+        '{real_to_fp(0.0), real_to_fp(0.0)},
+        '{real_to_fp(1.0), real_to_fp(0.0)},
+        '{real_to_fp(0.0), real_to_fp(1.0)}
+    };
+    x = '{status: KrlStOk, gamma: GammaAny, default: 0};
+    case (h.range_case)
+      RangeBelowF: begin
+        // 2 w_hit / D near 2^-143
+        h.pos.pos[0] = xyz(32'h589b035e, 32'h5b030fc3, 32'hdb302867);
+        h.pos.pos[1] = xyz(32'h589b758a, 32'h5b030fc7, 32'hdb302688);
+        h.pos.pos[2] = xyz(32'h589acace, 32'h5b030eeb, 32'hdb302496);
+        h.pos.dir = xyz(32'ha67317fb, 32'h2a470c32, 32'hc67cacfc);
+        h.pos.w = 32'haa12a62e;
+        h.pos.t = 32'h46b162d5;
+        h.rec = record_of(
+            {
+              32'h0cc2669b,
+              32'h0ca4662f,
+              32'h0d256587,
+              32'hba348784,
+              32'hbb25452f,
+              32'h3b017ebb,
+              32'hb9af21dc,
+              32'hba4b9d93,
+              32'h399e559c
+            }
+        );
+        x.gamma = GammaNear;
+        x.gamma_value = 1.53937e-28;
+        x.gamma_tol = 7.51668e-33 + 1.0e-33;
+        x.axis = 1'b1;
+        x.axis_u = 0.9015;
+        x.axis_v = -0.4329;
+      end
+      RangeAboveF: begin
+        // 2 w_hit / D near 2^142, gamma_out near 2^107
+        h.pos.pos[0] = xyz(32'haed966e7, 32'haf1c74eb, 32'h2f490091);
+        h.pos.pos[1] = xyz(32'hafbac577, 32'hae5dea53, 32'h2f5a3e06);
+        h.pos.pos[2] = xyz(32'haf640099, 32'hb05affe8, 32'h2f7251af);
+        h.pos.dir = xyz(32'hb2d19459, 32'hb6bb9c76, 32'hd23e74d6);
+        h.pos.w = 32'h68817d5e;
+        h.pos.t = 32'h440e0160;
+        h.rec = record_of(
+            {
+              32'hb17a80a4,
+              32'h4d548011,
+              32'h4eb680a2,
+              32'hb33d9698,
+              32'h337d29fe,
+              32'hb3a82bb9,
+              32'h33834b3c,
+              32'hb3849821,
+              32'h335f3fa3
+            }
+        );
+        x.gamma = GammaNear;
+        x.gamma_value = -1.76124e32;
+        x.gamma_tol = 5.03664e27 + 1.0e27;
+        x.axis = 1'b1;
+        x.axis_u = -0.7599;
+        x.axis_v = 0.6501;
+      end
+      RangeCcBeyond: begin
+        // c.c near 2^172 and B near 2^130, secondary clear
+        h.pos.pos[0] = xyz(32'h557ace44, 32'hd520fb00, 32'hd4aa685d);
+        h.pos.pos[1] = xyz(32'h5526730d, 32'hd5dfb948, 32'h55309a86);
+        h.pos.pos[2] = xyz(32'h5412e1d5, 32'hd5e17f32, 32'hd5beaee6);
+        h.pos.dir = xyz(32'h3cdcfb41, 32'hbd2579ed, 32'hc95b5e06);
+        h.pos.w = 32'h65de06c1;
+        h.pos.t = 32'h44655587;
+        h.secondary = 1'b0;
+        h.rec = record_of(
+            {
+              32'h336e896a,
+              32'h3367895a,
+              32'h335f8950,
+              32'hbc85ae29,
+              32'h3a6be2b9,
+              32'hbc2760ff,
+              32'hbc6bf94b,
+              32'hbbc2436b,
+              32'hbb7aaa77
+            }
+        );
+        x.axis = 1'b1;
+        x.axis_u = 0.9586;
+        x.axis_v = -0.2848;
+      end
+      RangeSpread: begin
+        // Coordinates from 2^-110 to 2^80 in one triangle, c near 2^140
+        h.pos.pos[0] = xyz(32'h428307d0, 32'h5d6e7ce4, 32'h4207f1c0);
+        h.pos.pos[1] = xyz(32'h428311de, 32'h088147c2, 32'h4207f80f);
+        h.pos.pos[2] = xyz(32'h4283185a, 32'hc00488fe, 32'h67f88a83);
+        h.pos.dir = xyz(32'h3c3e073c, 32'hbc95e073, 32'h3bb44ec8);
+        h.pos.w = 32'h41c4c09a;
+        h.pos.gamma = 32'h3b81b10d;
+        h.pos.t = 32'h40c1eeed;
+        h.rec = record_of(
+            {
+              32'h33a10d0d,
+              32'h33930d28,
+              32'h33a60d20,
+              32'h3d818631,
+              32'hbbb68cbd,
+              32'h3e8ee99c,
+              32'h3e82052a,
+              32'h3d358586,
+              32'h3e6b3cd1
+            }
+        );
+        x.gamma = GammaNear;
+        x.gamma_value = 0.00395787;
+        x.gamma_tol = 6.03924e-08 + 1.0e-8;
+        x.axis = 1'b1;
+        x.axis_u = 0.1026;
+        x.axis_v = 0.9947;
+      end
+      RangeWhitBeyond: begin
+        // w_hit = 2^200, c.c = 2^500, A_uv = 2^-120 and W H = 1, so x = 200 - 60 - 125 = 15
+        h.pos.pos[0] = '0;
+        h.pos.pos[1] = power_vec(125, 0, 0, '{1.0, 0.0, 0.0});
+        h.pos.pos[2] = power_vec(0, 125, 0, '{0.0, 1.0, 0.0});
+        h.pos.dir = power_vec(0, 0, 0, '{0.0, 0.0, 1.0});
+        h.pos.w = real_to_fp(1.0);
+        h.pos.gamma = real_to_fp(pow2(100));
+        h.pos.t = real_to_fp(pow2(100));
+        h.rec.uv = '{
+            '{real_to_fp(0.0), real_to_fp(0.0)},
+            '{real_to_fp(pow2(-60)), real_to_fp(0.0)},
+            '{real_to_fp(0.0), real_to_fp(pow2(-60))}
+        };
+        h.rec.nrm = '0;
+        h.desc = '{height_m1: 16'd0, width_m1: 16'd0};
+        x.gamma = GammaExact;
+        x.lod = 1'b1;
+        x.lod_code = 15 * 256;
+        x.w_out_inf = 1'b1;
+        x.axis = 1'b1;
+        x.axis_u = 1.0;
+        x.axis_v = 0.0;
+      end
+      RangeLowEdge: begin
+        // e1x = 2^-103 + 2^-149 has a low part below 2^-126, and c = (0, 0, about 2^-49)
+        h.pos.pos[0] = xyz(32'h8080_0001, 32'h0, 32'h0);
+        h.pos.pos[1] = xyz(real_to_fp(pow2(-103) - pow2(-126)), real_to_fp(1.0), 32'h0);
+        h.pos.pos[2] = xyz(real_to_fp(pow2(-3)), real_to_fp(pow2(100)), 32'h0);
+        h.pos.dir = power_vec(0, 0, 0, '{1.0, 1.0, 1.0});
+        h.rec.uv = '{
+            '{real_to_fp(0.0), real_to_fp(0.0)},
+            '{real_to_fp(1.0), real_to_fp(0.0)},
+            '{real_to_fp(0.0), real_to_fp(1.0)}
+        };
+      end
+      RangeSliver: begin
+        // c = (0, 0, 2^-10) from edges of 2^60
+        h.pos.pos[0] = '0;
+        h.pos.pos[1] = power_vec(60, 0, 0, '{1.0, 0.0, 0.0});
+        h.pos.pos[2] = power_vec(60, -70, 0, '{1.0, 1.0, 0.0});
+        h.pos.dir = power_vec(0, 0, 0, '{1.0, 1.0, 1.0});
+      end
+      RangeTermOverflow: begin
+        // Sides of 2^-30 and w_hit = 2^100 make 2 kappa w_hit near 2^131
+        h.pos.pos[0] = '0;
+        h.pos.pos[1] = power_vec(-30, 0, 0, '{1.0, 0.0, 0.0});
+        h.pos.pos[2] = power_vec(0, -30, 0, '{0.0, 1.0, 0.0});
+        h.pos.dir = power_vec(0, 0, 0, '{0.0, 0.0, -1.0});
+        h.pos.w = real_to_fp(pow2(100));
+        h.rec.nrm = {
+          oct_encode('{0.0, 1.0, 0.0}), oct_encode('{1.0, 0.0, 0.0}), oct_encode('{0.0, 0.0, 1.0})
+        };
+        x.gamma = GammaInfinite;
+      end
+      RangeTermFlush: begin
+        // Sides of 2^60 and w_hit = 2^-100 make 2 kappa w_hit near 2^-159
+        h.pos.pos[0] = '0;
+        h.pos.pos[1] = power_vec(60, 0, 0, '{1.0, 0.0, 0.0});
+        h.pos.pos[2] = power_vec(0, 60, 0, '{0.0, 1.0, 0.0});
+        h.pos.dir = power_vec(0, 0, 0, '{0.0, 0.0, -1.0});
+        h.pos.w = real_to_fp(pow2(-100));
+        h.rec.nrm = {
+          oct_encode('{0.0, 1.0, 0.0}), oct_encode('{1.0, 0.0, 0.0}), oct_encode('{0.0, 0.0, 1.0})
+        };
+        x.gamma = GammaZero;
+      end
+      default: ;
+    endcase
+    h.expectation = x;
+  endfunction
+
   function automatic hit_t gen_hit(kind_e kind);
     hit_t h;
+
     vec_t center, u, t1, t2, dirs[3], p[3], d, e1, e2, c;
     real radius, spread, s;
     h.kind = kind;
@@ -531,7 +796,8 @@ module tb_krl_geom_features #(
         h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
         h.status_in = KrlStOk;
       end
-      default: ;
+      RangeCase: range_hit(h);
+      default:   ;
     endcase
     return h;
   endfunction
@@ -693,12 +959,62 @@ module tb_krl_geom_features #(
     end
   endtask
 
+  int range_checked[NumRangeCases];
+
+  task automatic check_range(hit_t h, krl_result_t r);
+    range_expect_t x;
+    real got_u, got_v, got;
+    string name;
+    x = h.expectation;
+    name = h.range_case.name();
+    if (r.status != x.status) fail($sformatf("%s: status %h", name, r.status));
+    if (x.lod && (int'(r.lod) > x.lod_code + 1 || int'(r.lod) < x.lod_code - 1)) begin
+      fail($sformatf("%s: lod %h, expected %h", name, r.lod, 14'(x.lod_code)));
+    end
+    if (x.lod && EnAniso && r.lod_minor != r.lod) fail($sformatf("%s: lod_minor", name));
+    if (!h.secondary) begin
+      if (r.gamma_out != '0 || r.w_out != '0) fail($sformatf("%s: cone not cleared", name));
+    end else begin
+      if (x.w_out_inf && r.w_out != 32'h7f80_0000) begin
+        fail($sformatf("%s: w_out %h, expected +infinity", name, r.w_out));
+      end
+      got = fp_to_real(r.gamma_out);
+      if (!EnCurv || x.gamma == GammaExact) begin
+        if (r.gamma_out != h.pos.gamma) fail($sformatf("%s: gamma_out %h", name, r.gamma_out));
+      end else if (x.gamma == GammaNear && abs_real(got - x.gamma_value) > x.gamma_tol) begin
+        fail($sformatf("%s: gamma_out %e, expected %e", name, got, x.gamma_value));
+      end else if (x.gamma == GammaInfinite && r.gamma_out[30:0] != 31'h7f80_0000) begin
+        fail($sformatf("%s: gamma_out %h, expected an infinity", name, r.gamma_out));
+      end else if (x.gamma == GammaZero && r.gamma_out[30:0] != '0) begin
+        fail($sformatf("%s: gamma_out %h, expected a zero", name, r.gamma_out));
+      end
+    end
+    got_u = real'($signed(r.axis_u)) / AxisScale;
+    got_v = real'($signed(r.axis_v)) / AxisScale;
+    if (EnAniso && x.axis) begin
+      if (abs_real(
+              got_u - x.axis_u
+          ) > AxisTol + 1.0e-4 || abs_real(
+              got_v - x.axis_v
+          ) > AxisTol + 1.0e-4) begin
+        fail($sformatf(
+             "%s: axis (%f, %f), expected (%f, %f)", name, got_u, got_v, x.axis_u, x.axis_v));
+      end
+    end
+    range_checked[h.range_case]++;
+  endtask
+
   task automatic check_hit(hit_t h, krl_result_t r);
     vec_t e1, e2, q1, q2, d, n[3], dn1, dn2, sum_n, cvec, dp;
     real dd, nn, kappa0, kappa, w_hit, gamma, expected, tol, err, big_k;
     real au, av, alen, got_u, got_v, glen;
     bit error_status;
     status_seen[int'(r.status)]++;
+    if (h.kind == RangeCase) begin
+      check_range(h, r);
+      checked[h.kind]++;
+      return;
+    end
     error_status = status_is_error(r.status);
     if (h.status_in != KrlStOk && r.status != h.status_in) fail("injected status lost");
     if (h.status_in == KrlStOk && error_status) fail($sformatf("unexpected status %h", r.status));
@@ -897,6 +1213,7 @@ module tb_krl_geom_features #(
       worst_axis_kind[k] = 0.0;
     end
     foreach (status_seen[k]) status_seen[k] = 0;
+    foreach (range_checked[k]) range_checked[k] = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     drive_en <= 1'b1;
@@ -926,6 +1243,10 @@ module tb_krl_geom_features #(
     if (EnAniso) begin
       $display("  needle maps: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
                needle_checked, worst_needle, worst_needle * 1024.0, needle_skipped);
+    end
+    for (int k = 0; k < NumRangeCases; k++) begin
+      $display("  range %-18s %4d hits", range_e'(k), range_checked[k]);
+      if (range_checked[k] == 0) fail($sformatf("range case %s never checked", range_e'(k)));
     end
     for (int k = 0; k < 16; k++)
     if (status_seen[k] != 0) $display("  status %h: %0d", k, status_seen[k]);
