@@ -133,7 +133,7 @@ module krl_curvature
   function automatic xf_vec_t dir_to_xf(fp32_t [NumAxes-1:0] dir);
     xf_vec_t result;
     for (int k = 0; k < NumAxes; k++) begin
-      result[k] = xf_from_fp32(dir[k]);
+      result[k] = xf_from_flushed(dir[k]);
     end
     return result;
   endfunction
@@ -520,7 +520,7 @@ module krl_curvature
 
   // scaled holds {s2 C2, s1 C1, s0 C2, s0 C1}
   assign sum_a = {
-    xf_from_fp32(late_q[GammaSumSlot].gamma),
+    xf_from_flushed(late_q[GammaSumSlot].gamma),
     term.root[1],
     term.root[2],
     term.root[1],

@@ -172,8 +172,8 @@ module krl_geom_pos
     end else begin
       cross_xy = cross_terms(edge1_q[AxisZ], edge2[AxisX], edge1_q[AxisX], edge2[AxisZ]);
       cross_zw = '0;
-      cross_zw.a[1:0] = {xf_from_fp32(in_q.gamma), xf_from_fp32(in_q.w)};
-      cross_zw.b[1:0] = {xf_from_fp32(in_q.t), XfOne};
+      cross_zw.a[1:0] = {xf_from_flushed(in_q.gamma), xf_from_flushed(in_q.w)};
+      cross_zw.b[1:0] = {xf_from_flushed(in_q.t), XfOne};
     end
   end
 
@@ -225,7 +225,7 @@ module krl_geom_pos
 
   always_comb begin
     for (int k = 0; k < NumAxes; k++) begin
-      dir_xf[k] = xf_from_fp32(dir_q[DirSlot][k]);
+      dir_xf[k] = xf_from_flushed(dir_q[DirSlot][k]);
     end
     if (phase_i) begin
       dot_cd_a = cross_q;
@@ -501,8 +501,8 @@ module krl_geom_pos
       xf_t dir_first, dir_second;
       first = swap ? (k + 2) % NumAxes : (k + 1) % NumAxes;
       second = swap ? (k + 1) % NumAxes : (k + 2) % NumAxes;
-      dir_first = xf_from_fp32(dir[first]);
-      dir_second = xf_from_fp32(dir[second]);
+      dir_first = xf_from_flushed(dir[first]);
+      dir_second = xf_from_flushed(dir[second]);
       a = {dir_first, dir_first, dir_second, dir_second};
       b = {e[second].hi, e[second].lo, e[first].hi, e[first].lo};
     endfunction
@@ -719,6 +719,11 @@ module krl_geom_pos
     valid_q[RspCycle] || valid_q[RspCycle+1] |-> sfu_rsp_i[0].valid && sfu_rsp_i[1].valid);
   out_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !phase_i);
+  // The cone table keeps log(d.d) as s2.20, which holds it unless d is zero
+  log_dd_narrow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> out_o.log_dd == krl_log_t'(krl_log_dd_t'(out_o.log_dd))
+        || out_o.log_dd == {1'b1, {(LogW - 1) {1'b0}}});
 
   if (Cfg.en_curvature) begin : g_curv_asserts
     rcp_due_a :

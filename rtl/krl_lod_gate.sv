@@ -228,8 +228,8 @@ module krl_lod_gate
       .Latency (SopLatency)
   ) u_width (
       .clk_i   (clk_i),
-      .a_i     ({xf_from_fp32(s1_query_q.gamma), xf_from_fp32(s1_query_q.w)}),
-      .b_i     ({xf_from_fp32(s1_query_q.t), XfOne}),
+      .a_i     ({xf_from_flushed(s1_query_q.gamma), xf_from_flushed(s1_query_q.w)}),
+      .b_i     ({xf_from_flushed(s1_query_q.t), XfOne}),
       .neg_i   ('0),
       .res_o   (width_xf),
       .res_lo_o()

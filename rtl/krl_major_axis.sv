@@ -108,9 +108,9 @@ module krl_major_axis
   xf_t image_u_q;
 
   assign coord = phase_i ? CoordV : CoordU;
-  assign uv0   = xf_from_fp32(uv_q[0][coord]);
-  assign uv1   = xf_from_fp32(uv_q[1][coord]);
-  assign uv2   = xf_from_fp32(uv_q[2][coord]);
+  assign uv0   = xf_from_flushed(uv_q[0][coord]);
+  assign uv1   = xf_from_flushed(uv_q[1][coord]);
+  assign uv2   = xf_from_flushed(uv_q[2][coord]);
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),

@@ -142,6 +142,17 @@ package krl_pkg;
     return {value[Fp32W-1], XfExpW'(exponent) + XfExpW'(XfRebias), value[Fp32FracW-1:0]};
   endfunction
 
+  // FP32 to xf for an operand that screening has flushed
+  // A flushed zero already has a zero fraction, so only the exponent is converted. This keeps
+  // the conversion off the fraction path into the multipliers.
+  function automatic xf_t xf_from_flushed(fp32_t value);
+    logic [Fp32ExpW-1:0] exponent;
+    logic [  XfExpW-1:0] xf_exponent;
+    exponent = value[Fp32FracW+:Fp32ExpW];
+    xf_exponent = exponent == '0 ? '0 : XfExpW'(exponent) + XfExpW'(XfRebias);
+    return {value[Fp32W-1], xf_exponent, value[Fp32FracW-1:0]};
+  endfunction
+
   // xf to FP32
   // The significands are the same, so only the exponent can leave the range. A value at or
   // above 2^128 becomes an infinity and one below 2^-126 a zero, both of its sign.
