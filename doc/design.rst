@@ -243,15 +243,15 @@ which is exact, so a hit whose intermediates stay in the FP32 range gets the
 same bits as an FP32 datapath would give. Only ``w_out`` and ``gamma_out`` go
 back to FP32 (``xf_to_fp32``), where they can overflow to ±infinity or flush
 to a signed zero. The status rules still compare cc and \|A_uv\| with
-2^-126, by an exponent compare beside the log request, and w_hit is flushed
-below 2^-126 before its log, F and ``w_out`` see it.
+2^-126, by an exponent compare beside the log request, and a w_hit below
+2^-126 is flushed before it reaches its log, F or ``w_out``.
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b of two FP32 values as a rounded xf high part and an exact xf low part.
-``krl_fp_sop`` sums a parameter number of signed xf products (2 to 11 in this design, in ten
-parameter sets) with a single rounding, six cycles after its operands. It
-holds no logic of its own and wires one ``krl_fp_sop_term`` per product into
-one ``krl_fp_sop_sum``:
+``krl_fp_sop`` sums a parameter number of signed xf products (2 to 11 in this
+design, in ten parameter sets) with a single rounding, six cycles after its
+operands. It holds no logic of its own and wires one ``krl_fp_sop_term`` per
+product into one ``krl_fp_sop_sum``:
 
 * ``krl_fp_sop_term`` is stage 1 of one product. It multiplies the first
   mantissa by each half of the second, which gives two exact partial products,
