@@ -268,8 +268,11 @@ module krl_lod_gate
   exp_sum_t exp_sum;
   scale_flags_t flags;
 
+  // The fraction comes from the xf width, which keeps the FP32 rounding off the multiplier
+  // path. It differs from the FP32 fraction only for an infinite or zero width, whose product
+  // the compare never reads.
   assign width_fields = width;
-  assign width_mant = {1'b1, width_fields.fraction};
+  assign width_mant = {1'b1, width_xf[XfFracW-1:0]};
   assign part_lo = width_mant * sfu_rsp_i.mant[RcpSplitW-1:0];
   assign part_hi = width_mant * sfu_rsp_i.mant[SfuMantW-1:RcpSplitW];
   assign exp_sum = exp_sum_t'(width_fields.exponent) + exp_sum_t'(sfu_rsp_i.exp);
