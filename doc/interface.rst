@@ -396,7 +396,8 @@ inputs. Inside the accuracy range (\|w_hit\| from 2^-20 to 2^10, \|n·d\| at lea
 ``lod`` must be within 1/64 of clamp(x) on at least 99.99% of random hits and
 within 1/16 on every hit. ``lod_minor`` is held to the same bounds against
 clamp(x + max(nd, −4)). ``w_out`` is within one FP32 ulp of the float64
-w + γ·t, and a result in the denormal range is flushed to zero. ``gamma_out``
+w + γ·t, a result in the denormal range is flushed to zero, and one whose
+rounding reaches 2^128 is ±infinity. ``gamma_out``
 is exact wherever the curvature term does not apply, and is otherwise held to
 the bound given under Outgoing cone.
 
