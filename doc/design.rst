@@ -269,8 +269,10 @@ The window's last place is u = 2^(Ea + Eb + 2 − WinW), where Ea and Eb are
 the unbiased exponents of the two factors with the largest exponent sum. A
 product that has a bit set below u loses bits. We floor every such product to
 a multiple of u, whatever its sign, so with k products losing bits the window
-sum S lies below the exact sum E by less than k·u. The outputs follow from k
-and S:
+sum S lies below the exact sum E by less than k·u. A negative S within
+(k − 1)·u of zero can therefore hide an exact zero, and so can S = 0 and
+S = −u for any k. These sums form the zero band, and for them the result
+comes from a second window. The outputs follow from k and S:
 
 .. list-table::
    :header-rows: 1
@@ -282,13 +284,29 @@ and S:
    * - k = 0
      - E rounded once to nearest even
      - E − ``res_o`` rounded once to nearest even
-   * - k ≥ 2 and −(k − 1)·u ≤ S < 0
-     - +0
-     - +0
+   * - k ≥ 1 and S in the zero band
+     - the second window's result
+     - the second window's low part
    * - any other k ≥ 1
      - S + u/2 rounded to nearest even, but kept in whole units of u below
        2^24·u (S for S ≥ 0, S + u for S < 0)
      - (S + u/2) − ``res_o`` under the same rule as ``res_o``
+
+The second window is as wide as the adder of the first (``WinW`` plus
+⌈log2 n⌉ + 1 bits for n products) and sums every product modulo its width,
+floored to its own last place u2. Its sign bit sits c = ⌈log2(n + 1)⌉ places
+above a reference place. That place is u when the highest product that lost
+bits has the top of its 48-bit field at most c + 26 places below u. The
+window then continues the first one downward, and its sum S2 is E floored
+product by product to u2. When that product lies deeper, the reference is the
+top of its field, and the window holds
+only what the products lost in the first window. The whole units that they
+kept add up to W = S + u·(negative products that lost bits). A nonzero W is
+the result, exact, with the second window's sum as its low part, because the
+lost bits stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
+With k2 products losing bits below u2, S2 gives the results by the first
+table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
+in its own zero band returns +0 on both outputs.
 
 In every case a result below 2^-1022 is flushed to a zero of its sign, and
 one that rounds to 2^1024 or more saturates to infinity, with ``res_lo_o``
@@ -303,19 +321,23 @@ parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
   bits and whether they cancel in pairs or not.
 * With no lost products both outputs are correctly rounded. With one lost
   product ``res_o`` still is wherever \|E\| is at least 2^24·u.
-* Otherwise ``res_o`` is within k·u plus half its own ulp of E, and a zero
-  ``res_o`` means \|E\| < k·u (u when k is 1).
+* When S is in the zero band, both outputs are correctly rounded if no
+  product loses bits below u2. Otherwise ``res_o`` is within k2·u2 plus half
+  its own ulp of E, and a zero ``res_o`` means \|E\| < k2·u2.
+* Outside the zero band ``res_o`` is within k·u plus half its own ulp of E
+  and never zero.
 
-The zero band is what makes the first guarantee hold. Flooring makes a
-product and its exact negative sum to −u, so the cross product of two equal
-high and low edges, whose eight products cancel in four pairs, comes out as
-a few units of u below zero. Products that do not pair up can do the same
-whenever their lost parts add up to whole units. We cannot tell an exact zero
-from a sum a fraction of a unit away without a second accumulator for the
-lost bits, so stage 3 counts the lost products and stage 5 returns zero for
-the whole band, next to the leading-zero count. With a single lost product
-there is no band, and the sums 0 and −u give zero by the rounding rule
-alone.
+Flooring makes a product and its exact negative sum to −u, so the cross
+product of two equal high and low edges, whose eight products cancel in four
+pairs, comes out as a few units of u below zero. Products that do not pair
+up can do the same whenever their lost parts add up to whole units. The
+first window cannot tell an exact zero from a sum a fraction of a unit away,
+so stage 3 sums both windows side by side and counts the lost products of
+each, and stage 5 picks the result next to the leading-zero counts. For
+example, the triangle (2^-110, 0, 0), (2^80, 2^80, 0), (2^81, 2^81, 0) has
+c = (0, 0, −2^-30). The products of the high parts of c_z cancel at 2^161,
+while −2^-29 and 2^-30 lie 190 binades below them. The deep second window
+holds both, so c_z comes out as −2^-30 with no lost bits.
 
 We split the operator this way because the sets of 8 to 11 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The

@@ -1,11 +1,12 @@
 // Sum of signed xf products with one rounding
 //
-// Every product is formed exactly, aligned under the one with the largest exponent sum in a
-// window of WinW bits, and the sum is rounded once to nearest even. A product that reaches
-// below the window is floored to its last place, and a sum that could then hide an exact zero
-// is returned as zero. With PowerOfTwoB set, every b must be a power of two and no multiplier
-// is built. With HasLow set, the rounding error is rounded once more and comes out as res_lo_o
-// one cycle after res_o.
+// Every product is formed exactly and aligned under the one with the largest exponent sum in
+// a window of WinW bits, where a product that reaches below the window is floored to its last
+// place. A window sum that could hide an exact zero is replaced by a second window over the
+// lost bits, so an exact zero returns +0 and the sum is rounded once to nearest even unless
+// products also lose bits below that second window. With PowerOfTwoB set, every b must be a
+// power of two and no multiplier is built, and with HasLow set the rounding error is rounded
+// once more and comes out as res_lo_o one cycle after res_o.
 module krl_fp_sop
   import krl_pkg::*;
 #(

@@ -2,9 +2,11 @@
 //
 // We take the registered partial products and exponent sums of every term from
 // krl_fp_sop_term, form the exact products and shift each one below the largest
-// exponent in a window of WinW bits. The aligned terms and the carries of the
-// negated ones are compressed to two rows, added, normalized and rounded once.
-// With HasLow set, stages 6 and 7 round the residual a second time.
+// exponent in a window of WinW bits, and a second window sums the same products modulo its
+// width, placed just above the bits that the first one drops. Both are compressed, added and
+// normalized side by side, and stage 5 takes the second one when the first cancels to its
+// zero band. The chosen sum is rounded once, and with HasLow set stages 6 and 7 round the
+// residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
@@ -29,6 +31,19 @@ module krl_fp_sop_sum
   localparam int unsigned AbsCountW = $clog2(AbsW + 1);
   localparam int unsigned CountW = $clog2(NumTerms + 1);
   localparam int unsigned NumRows = NumTerms + 1;
+  localparam int unsigned NumWindows = 2;
+  localparam int unsigned First = 0;
+  localparam int unsigned Second = 1;
+
+  // The second window is as wide as the first, and its sign bit sits CountW bits above
+  // the highest product place it holds.
+  localparam int unsigned SpreadW = SumW + Fp32ProdW - 1;
+  localparam int unsigned PlaceW = $clog2(SpreadW);
+  localparam int Lift = int'(CountW) + 1 + int'(WinW) - int'(SumW);
+
+  // Products that lost bits only this far below the first window add up to less than
+  // a quarter ulp of any nonzero whole number of its units.
+  localparam int unsigned DeepGap = CountW + XfMantW + 2;
 
   // Carry-save tree shape: every level turns each group of three rows into two.
   function automatic int unsigned rows_after(int unsigned levels);
@@ -54,13 +69,15 @@ module krl_fp_sop_sum
 
   localparam int unsigned CsaLevels = csa_levels();
 
-  // Stage 2: full products, largest exponent and alignment
+  // Stage 2: full products, largest exponents and alignment
   logic [NumTerms-1:0][Fp32ProdW-1:0] product;
-  logic [NumTerms-1:0] is_max;
-  logic [XfExpSumW-1:0] exp_max;
+  logic [NumTerms-1:0] is_max, lost, is_lost_max;
+  logic [XfExpSumW-1:0] exp_max, exp_lost_max;
   logic [NumTerms-1:0][XfExpSumW-1:0] shift_full;
+  logic deep;
+  krl_fp_exp_t offset;
 
-  // The largest exponent is picked by comparing all pairs at once to keep the stage short.
+  // The largest exponents are picked by comparing all pairs at once to keep the stage short.
   always_comb begin
     exp_max = '0;
     for (int i = 0; i < NumTerms; i++) begin
@@ -75,14 +92,38 @@ module krl_fp_sop_sum
     end
     for (int i = 0; i < NumTerms; i++) begin
       shift_full[i] = exp_max - exp_sum_i[i];
+      lost[i] = nonzero_i[i] &&
+          (shift_full[i] > XfExpSumW'(WinW - Fp32ProdW) + XfExpSumW'(zeros_i[i]));
+    end
+
+    exp_lost_max = '0;
+    for (int i = 0; i < NumTerms; i++) begin
+      is_lost_max[i] = lost[i];
+      for (int j = 0; j < NumTerms; j++) begin
+        if (lost[j] && exp_sum_i[j] > exp_sum_i[i]) begin
+          is_lost_max[i] = 1'b0;
+        end
+      end
+      exp_lost_max |= is_lost_max[i] ? exp_sum_i[i] : '0;
+    end
+
+    // The second window follows the highest lost product once it lies deep, and otherwise
+    // continues the first window downward.
+    deep = (|lost) && (exp_max - exp_lost_max > XfExpSumW'(WinW - 1 + DeepGap));
+    if (deep) begin
+      offset = krl_fp_exp_t'(exp_lost_max) - krl_fp_exp_t'(exp_max) + krl_fp_exp_t'(Lift);
+    end else begin
+      offset = krl_fp_exp_t'(Lift) - krl_fp_exp_t'(WinW);
     end
   end
 
   logic [NumTerms-1:0][Fp32ProdW-1:0] s2_product_q;
   logic [NumTerms-1:0][XfExpSumW-1:0] s2_shift_q;
   logic [NumTerms-1:0][Fp32ProdZerosW-1:0] s2_zeros_q;
-  logic [NumTerms-1:0] s2_sign_q, s2_nonzero_q;
+  logic [NumTerms-1:0] s2_sign_q, s2_nonzero_q, s2_lost_q;
   logic [XfExpSumW-1:0] s2_exp_max_q;
+  logic s2_deep_q;
+  krl_fp_exp_t s2_offset_q;
 
   always_ff @(posedge clk_i) begin
     s2_product_q <= product;
@@ -90,150 +131,250 @@ module krl_fp_sop_sum
     s2_zeros_q   <= zeros_i;
     s2_sign_q    <= sign_i;
     s2_nonzero_q <= nonzero_i;
+    s2_lost_q    <= lost;
     s2_exp_max_q <= exp_max;
+    s2_deep_q    <= deep;
+    s2_offset_q  <= offset;
   end
 
   // Stage 3: align, negate and compress
   // A negative term is added as its one's complement plus one, or plus nothing
   // when it lost bits below the window. Every term then equals its window value
   // rounded toward minus infinity, and the sticky bit means slightly more.
-  logic [NumTerms-1:0][SumW-1:0] term_row;
-  logic [NumTerms-1:0] lost;
-  logic [CountW-1:0] carry_count, lost_count;
+  // The second window drops the bits above its top, which leaves every sum that
+  // fits in it unchanged.
+  logic [SumW-1:0] term_row[NumWindows][NumTerms];
+  logic [NumTerms-1:0] lost_second;
+  logic [CountW-1:0] carry_count[NumWindows], lost_count[NumWindows];
+  logic [CountW-1:0] negative_lost;
 
   always_comb begin
-    carry_count = '0;
-    lost_count  = '0;
+    for (int w = 0; w < NumWindows; w++) begin
+      carry_count[w] = '0;
+      lost_count[w]  = '0;
+    end
+    negative_lost = '0;
     for (int i = 0; i < NumTerms; i++) begin
-      logic [  WinW-1:0] aligned;
-      logic [ShiftW-1:0] shift;
+      logic        [  WinW-1:0] aligned;
+      logic        [ShiftW-1:0] shift;
+      logic        [  SumW-1:0] placed;
+      krl_fp_exp_t              place;
+
       // A zero operand still yields the product of its implicit ones, so its shift saturates.
       shift = (s2_shift_q[i] >= XfExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
           : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
-      lost[i] = s2_nonzero_q[i] &&
-          (s2_shift_q[i] > XfExpSumW'(WinW - Fp32ProdW) + XfExpSumW'(s2_zeros_q[i]));
-      term_row[i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
-      carry_count += CountW'(s2_sign_q[i] && !lost[i]);
-      lost_count += CountW'(lost[i]);
+      term_row[First][i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
+      carry_count[First] += CountW'(s2_sign_q[i] && !s2_lost_q[i]);
+      lost_count[First] += CountW'(s2_lost_q[i]);
+      negative_lost += CountW'(s2_sign_q[i] && s2_lost_q[i]);
+
+      // Product bit 0 lands at place - (Fp32ProdW - 1) of the second window.
+      place = krl_fp_exp_t'(WinW - 1) - s2_offset_q - krl_fp_exp_t'(s2_shift_q[i]);
+      if (!s2_nonzero_q[i] || place < 0 || place >= krl_fp_exp_t'(SpreadW)) begin
+        placed = '0;
+      end else begin
+        placed = SumW'((SpreadW'(s2_product_q[i]) << place[PlaceW-1:0]) >> (Fp32ProdW - 1));
+      end
+      lost_second[i] = s2_nonzero_q[i] &&
+          (place + krl_fp_exp_t'(s2_zeros_q[i]) < krl_fp_exp_t'(Fp32ProdW - 1));
+      term_row[Second][i] = s2_sign_q[i] ? ~placed : placed;
+      carry_count[Second] += CountW'(s2_sign_q[i] && !lost_second[i]);
+      lost_count[Second] += CountW'(lost_second[i]);
     end
   end
 
-  logic [SumW-1:0] csa_in[NumRows];
+  logic [SumW-1:0] s3_row_a_q[NumWindows], s3_row_b_q[NumWindows];
+  logic [NumWindows-1:0] s3_sticky_q;
+  logic [CountW-1:0] s3_lost_count_q[NumWindows];
+  logic [CountW-1:0] s3_negative_lost_q;
+  logic [XfExpSumW-1:0] s3_exp_max_q;
+  logic s3_deep_q;
+  krl_fp_exp_t s3_offset_q;
 
-  for (genvar i = 0; i < NumTerms; i++) begin : g_csa_in
-    assign csa_in[i] = term_row[i];
-  end
-  assign csa_in[NumTerms] = SumW'(carry_count);
+  for (genvar w = 0; w < NumWindows; w++) begin : g_window
+    logic [SumW-1:0] csa_in[NumRows];
 
-  for (genvar l = 0; l <= CsaLevels; l++) begin : g_csa_level
-    localparam int unsigned InRows = l == 0 ? NumRows : rows_after(l - 1);
-    localparam int unsigned Groups = l == 0 ? 0 : InRows / 3;
-    localparam int unsigned OutRows = InRows - Groups;
-    logic [SumW-1:0] rows[NumRows];
-    if (l == 0) begin : g_first
-      assign rows = csa_in;
-    end else begin : g_compress
-      for (genvar o = 0; o < NumRows; o++) begin : g_row
-        if (o < 2 * Groups && o % 2 == 0) begin : g_sum
-          assign rows[o] = g_csa_level[l-1].rows[3*(o/2)] ^ g_csa_level[l-1].rows[3*(o/2)+1]
-                         ^ g_csa_level[l-1].rows[3*(o/2)+2];
-        end else if (o < 2 * Groups) begin : g_carry
-          assign rows[o] = {
-            (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
-                & g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0])
-                | (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
-                & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0])
-                | (g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0]
-                & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0]),
-            1'b0
-          };
-        end else if (o < OutRows) begin : g_pass
-          assign rows[o] = g_csa_level[l-1].rows[3*Groups+o-2*Groups];
-        end else begin : g_idle
-          assign rows[o] = '0;
+    for (genvar i = 0; i < NumTerms; i++) begin : g_csa_in
+      assign csa_in[i] = term_row[w][i];
+    end
+    assign csa_in[NumTerms] = SumW'(carry_count[w]);
+
+    for (genvar l = 0; l <= CsaLevels; l++) begin : g_csa_level
+      localparam int unsigned InRows = l == 0 ? NumRows : rows_after(l - 1);
+      localparam int unsigned Groups = l == 0 ? 0 : InRows / 3;
+      localparam int unsigned OutRows = InRows - Groups;
+      logic [SumW-1:0] rows[NumRows];
+      if (l == 0) begin : g_first
+        assign rows = csa_in;
+      end else begin : g_compress
+        for (genvar o = 0; o < NumRows; o++) begin : g_row
+          if (o < 2 * Groups && o % 2 == 0) begin : g_sum
+            assign rows[o] = g_csa_level[l-1].rows[3*(o/2)] ^ g_csa_level[l-1].rows[3*(o/2)+1]
+                           ^ g_csa_level[l-1].rows[3*(o/2)+2];
+          end else if (o < 2 * Groups) begin : g_carry
+            assign rows[o] = {
+              (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0])
+                  | (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0])
+                  | (g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0]),
+              1'b0
+            };
+          end else if (o < OutRows) begin : g_pass
+            assign rows[o] = g_csa_level[l-1].rows[3*Groups+o-2*Groups];
+          end else begin : g_idle
+            assign rows[o] = '0;
+          end
         end
       end
     end
-  end
 
-  logic [SumW-1:0] s3_row_a_q, s3_row_b_q;
-  logic s3_sticky_q;
-  logic [CountW-1:0] s3_lost_count_q;
-  logic [XfExpSumW-1:0] s3_exp_max_q;
+    always_ff @(posedge clk_i) begin
+      s3_row_a_q[w] <= g_csa_level[CsaLevels].rows[0];
+      s3_row_b_q[w] <= g_csa_level[CsaLevels].rows[1];
+      s3_lost_count_q[w] <= lost_count[w];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    s3_row_a_q <= g_csa_level[CsaLevels].rows[0];
-    s3_row_b_q <= g_csa_level[CsaLevels].rows[1];
-    s3_sticky_q <= |lost;
-    s3_lost_count_q <= lost_count;
+    s3_sticky_q <= {|lost_second, |s2_lost_q};
+    s3_negative_lost_q <= negative_lost;
     s3_exp_max_q <= s2_exp_max_q;
+    s3_deep_q <= s2_deep_q;
+    s3_offset_q <= s2_offset_q;
   end
 
-  // Stage 4: carry-propagate add and magnitude
+  // Stage 4: carry-propagate adds and magnitudes
   // A negative sum with a sticky bit has a magnitude just below its negation, so
   // the one's complement is taken instead of the two's complement.
-  logic [SumW-1:0] sum_pos;
-  logic [AbsW-1:0] sum_neg;
-  logic negative;
+  logic [SumW-1:0] sum_pos[NumWindows];
+  logic [AbsW-1:0] sum_neg[NumWindows];
+  logic [NumWindows-1:0] negative;
 
   always_comb begin
-    sum_pos  = s3_row_a_q + s3_row_b_q;
-    sum_neg  = AbsW'(~s3_row_a_q + ~s3_row_b_q + SumW'(2));
-    negative = sum_pos[SumW-1];
+    for (int w = 0; w < NumWindows; w++) begin
+      sum_pos[w]  = s3_row_a_q[w] + s3_row_b_q[w];
+      sum_neg[w]  = AbsW'(~s3_row_a_q[w] + ~s3_row_b_q[w] + SumW'(2));
+      negative[w] = sum_pos[w][SumW-1];
+    end
   end
 
-  logic [AbsW-1:0] s4_mag_q;
-  logic s4_sign_q, s4_sticky_q;
-  logic [CountW-1:0] s4_zero_span_q;
+  logic [AbsW-1:0] s4_mag_q[NumWindows];
+  logic [NumWindows-1:0] s4_sign_q, s4_sticky_q;
+  logic [CountW-1:0] s4_zero_span_q[NumWindows];
+  logic [CountW-1:0] s4_negative_lost_q;
   logic [XfExpSumW-1:0] s4_exp_max_q;
+  logic s4_deep_q;
+  krl_fp_exp_t s4_offset_q;
 
   always_ff @(posedge clk_i) begin
-    if (!negative) begin
-      s4_mag_q <= sum_pos[AbsW-1:0];
-    end else if (s3_sticky_q) begin
-      s4_mag_q <= ~sum_pos[AbsW-1:0];
-    end else begin
-      s4_mag_q <= sum_neg;
+    for (int w = 0; w < NumWindows; w++) begin
+      if (!negative[w]) begin
+        s4_mag_q[w] <= sum_pos[w][AbsW-1:0];
+      end else if (s3_sticky_q[w]) begin
+        s4_mag_q[w] <= ~sum_pos[w][AbsW-1:0];
+      end else begin
+        s4_mag_q[w] <= sum_neg[w];
+      end
+      s4_zero_span_q[w] <= s3_lost_count_q[w] - CountW'(1);
     end
-    s4_sign_q    <= negative;
-    s4_sticky_q  <= s3_sticky_q;
-    s4_zero_span_q <= s3_lost_count_q - CountW'(1);
+    s4_sign_q <= negative;
+    s4_sticky_q <= s3_sticky_q;
+    s4_negative_lost_q <= s3_negative_lost_q;
     s4_exp_max_q <= s3_exp_max_q;
+    s4_deep_q <= s3_deep_q;
+    s4_offset_q <= s3_offset_q;
   end
 
-  // Stage 5: normalize and zero band
+  // Stage 5: normalize, zero bands and choice of window
   // Each product that lost bits was floored, so k of them leave the exact sum up to k window
   // units above the window sum. A negative window sum within k - 1 units of zero can thus
-  // hide an exact zero, and we return zero for every such sum. A magnitude of 0 already
+  // hide an exact zero, and every such sum is in the zero band. A magnitude of 0 already
   // covers the sums 0 and -1.
-  logic near_zero;
+  logic [NumWindows-1:0] near_zero, in_band;
+  logic [AbsCountW-1:0] mag_zeros[NumWindows];
+  logic [AbsW-1:0] norm[NumWindows];
+  krl_fp_exp_t norm_exp[NumWindows];
 
-  assign near_zero = s4_sign_q && s4_sticky_q && s4_mag_q[AbsW-1:CountW] == '0
-      && s4_mag_q[CountW-1:0] < s4_zero_span_q;
+  for (genvar w = 0; w < NumWindows; w++) begin : g_normalize
+    krl_fp_lzc #(
+        .Width(AbsW)
+    ) u_mag_lzc (
+        .in_i   (s4_mag_q[w]),
+        .count_o(mag_zeros[w])
+    );
+  end
 
-  logic [AbsCountW-1:0] mag_zeros;
+  // Bit 0 of a window anchored at exponent sum e weighs
+  // 2^(e - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
+  always_comb begin
+    for (int w = 0; w < NumWindows; w++) begin
+      near_zero[w] = s4_sign_q[w] && s4_sticky_q[w] && s4_mag_q[w][AbsW-1:CountW] == '0
+          && s4_mag_q[w][CountW-1:0] < s4_zero_span_q[w];
+      in_band[w] = s4_mag_q[w] == '0 || near_zero[w];
+      norm[w] = s4_mag_q[w] << mag_zeros[w];
+      norm_exp[w] = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1)
+                  - krl_fp_exp_t'(mag_zeros[w]) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
+                  + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
+    end
+    norm_exp[Second] += s4_offset_q;
+  end
 
-  krl_fp_lzc #(
-      .Width(AbsW)
-  ) u_mag_lzc (
-      .in_i   (s4_mag_q),
-      .count_o(mag_zeros)
-  );
+  // A deep second window holds only the lost bits, and the whole units that the products
+  // kept in the first window add up to the first sum plus one for each negative lost product.
+  // When those units are not zero they are the result, because the lost bits stay below a
+  // quarter of their ulp.
+  logic [CountW:0] whole, whole_mag;
+  logic [CountW-1:0] whole_top;
+  logic use_second, use_whole;
+  logic [AbsW-1:0] whole_norm;
+  krl_fp_exp_t whole_exp;
+
+  always_comb begin
+    whole = (CountW + 1)'(s4_negative_lost_q)
+          + (s4_sign_q[First] ? ~s4_mag_q[First][CountW:0] : s4_mag_q[First][CountW:0]);
+    whole_mag = whole[CountW] ? -whole : whole;
+    whole_top = '0;
+    for (int b = 0; b < int'(CountW); b++) begin
+      if (whole_mag[b]) begin
+        whole_top = CountW'(b);
+      end
+    end
+    whole_norm = {
+      whole_mag[CountW-1:0] << (CountW'(CountW - 1) - whole_top), {(AbsW - CountW) {1'b0}}
+    };
+    whole_exp = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(whole_top) - krl_fp_exp_t'(WinW)
+              - krl_fp_exp_t'(XfBias) + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
+    use_whole = s4_sticky_q[First] && in_band[First] && s4_deep_q && whole != '0;
+    use_second = s4_sticky_q[First] && in_band[First] && !use_whole;
+  end
 
   logic [AbsW-1:0] s5_norm_q;
   krl_fp_exp_t s5_exp_q;
   logic s5_sign_q, s5_sticky_q, s5_zero_q;
 
-  // Window bit 0 weighs 2^(exp_max - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
   always_ff @(posedge clk_i) begin
-    s5_norm_q <= s4_mag_q << mag_zeros;
-    s5_exp_q    <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1)
-                 - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
-                 + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
-    s5_sign_q <= s4_sign_q;
-    s5_sticky_q <= s4_sticky_q;
-    s5_zero_q <= s4_mag_q == '0 || near_zero;
+    if (use_whole) begin
+      s5_norm_q   <= whole_norm;
+      s5_exp_q    <= whole_exp;
+      s5_sign_q   <= whole[CountW];
+      s5_sticky_q <= 1'b0;
+      s5_zero_q   <= 1'b0;
+    end else if (use_second) begin
+      s5_norm_q   <= norm[Second];
+      s5_exp_q    <= norm_exp[Second];
+      s5_sign_q   <= s4_sign_q[Second];
+      s5_sticky_q <= s4_sticky_q[Second];
+      s5_zero_q   <= in_band[Second];
+    end else begin
+      s5_norm_q   <= norm[First];
+      s5_exp_q    <= norm_exp[First];
+      s5_sign_q   <= s4_sign_q[First];
+      s5_sticky_q <= s4_sticky_q[First];
+      s5_zero_q   <= in_band[First];
+    end
   end
 
   // Stage 6: round and pack
@@ -266,15 +407,33 @@ module krl_fp_sop_sum
     localparam int unsigned LowCountW = $clog2(LowW + 1);
     localparam int unsigned RoundW = LowW + 2;
 
+    logic [AbsCountW-1:0] chosen_zeros;
     logic [LowW-1:0] s5_fraction_q;
 
+    assign chosen_zeros = use_second ? mag_zeros[Second] : mag_zeros[First];
+
     always_ff @(posedge clk_i) begin
-      s5_fraction_q <= ~(LowW'('1) << mag_zeros);
+      s5_fraction_q <= ~(LowW'('1) << chosen_zeros);
+    end
+
+    // A whole-unit result is exact, and its residual is the second window's sum.
+    logic [AbsW-1:0] s5_second_norm_q;
+    krl_fp_exp_t s5_second_exp_q;
+    logic s5_second_sign_q, s5_second_sticky_q, s5_second_zero_q, s5_whole_q;
+
+    always_ff @(posedge clk_i) begin
+      s5_second_norm_q   <= norm[Second];
+      s5_second_exp_q    <= norm_exp[Second];
+      s5_second_sign_q   <= s4_sign_q[Second];
+      s5_second_sticky_q <= s4_sticky_q[Second];
+      s5_second_zero_q   <= in_band[Second];
+      s5_whole_q         <= use_whole;
     end
 
     logic [LowW-1:0] below, residual;
     logic round_up;
     logic [LowCountW-1:0] residual_zeros;
+    xf_t second;
 
     always_comb begin
       below    = s5_norm_q[LowW-1:0];
@@ -285,6 +444,17 @@ module krl_fp_sop_sum
         residual = ~(below | s5_fraction_q);
       end else begin
         residual = -below;
+      end
+      if (s5_second_zero_q) begin
+        second = '0;
+      end else begin
+        second = xf_round_pack(
+          s5_second_sign_q,
+          s5_second_exp_q,
+          s5_second_norm_q[AbsW-1-:XfMantW],
+          s5_second_norm_q[AbsW-1-XfMantW],
+          (|s5_second_norm_q[AbsW-2-XfMantW:0]) || s5_second_sticky_q
+        );
       end
     end
 
@@ -298,7 +468,8 @@ module krl_fp_sop_sum
     logic [LowW-1:0] s6_residual_q;
     logic [LowCountW-1:0] s6_zeros_q;
     krl_fp_exp_t s6_exp_q;
-    logic s6_sign_q, s6_sticky_q;
+    logic s6_sign_q, s6_sticky_q, s6_whole_q;
+    xf_t s6_second_q;
 
     always_ff @(posedge clk_i) begin
       s6_residual_q <= residual;
@@ -306,6 +477,8 @@ module krl_fp_sop_sum
       s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(XfMantW);
       s6_sign_q     <= s5_sign_q ^ round_up;
       s6_sticky_q   <= s5_sticky_q;
+      s6_whole_q    <= s5_whole_q;
+      s6_second_q   <= second;
     end
 
     // A zero or flushed sum passes its own signed zero, and an infinite one gives zero.
@@ -318,7 +491,11 @@ module krl_fp_sop_sum
       res_exp  = res_o[XfFracW+:XfExpW];
       if (res_exp == '0) begin
         low = res_o;
-      end else if (res_exp == XfExpMax || s6_residual_q == '0) begin
+      end else if (res_exp == XfExpMax) begin
+        low = '0;
+      end else if (s6_whole_q) begin
+        low = s6_second_q;
+      end else if (s6_residual_q == '0) begin
         low = '0;
       end else begin
         low = xf_round_pack(
