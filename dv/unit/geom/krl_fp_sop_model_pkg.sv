@@ -30,6 +30,10 @@ package krl_fp_sop_model_pkg;
     int lost;
     int exp_max;
     int unit_log2;
+    bit second;
+    bit whole;
+    int lost_second;
+    int unit_second_log2;
     xf_bits_t res;
     xf_bits_t res_lo;
     xf_bits_t exact_res;
@@ -146,17 +150,23 @@ package krl_fp_sop_model_pkg;
 
   // Model of the operator. The window's last place is 2^(Ea + Eb + 2 - WinW) for the product
   // with the largest exponent sum, and every product is floored to it. With k products losing
-  // bits, a window sum from -(k - 1) units up to 0 returns zero, and so do 0 and -1 for any k.
+  // bits, a window sum from -(k - 1) units up to 0 is in the zero band, and so are 0 and -1
+  // for any k. A zero window sum without lost bits returns zero, and a sum in the band with
+  // lost bits is taken from the second window.
   function automatic sop_model_t sop_model(xf_bits_t a[], xf_bits_t b[], bit neg[],
                                            int unsigned win_w);
     /* verilator no_inline_task */
     sop_model_t m;
-    exact_t p, unit_mask, whole_low;
+    exact_t p, unit_mask;
     int exp_max;
-    rounded_t rounded, exact_rounded, low;
+    rounded_t rounded, exact_rounded;
     bit fraction;
 
     m.exact = '0;
+    m.second = 1'b0;
+    m.whole = 1'b0;
+    m.lost_second = 0;
+    m.unit_second_log2 = 0;
     exp_max = -1;
     foreach (a[i]) begin
       m.exact += product(a[i], b[i], neg[i]);
@@ -190,8 +200,8 @@ package krl_fp_sop_model_pkg;
     end
 
     fraction = m.lost > 0;
-    if (m.window_sum == 0 || (fraction && m.window_sum < 0
-        && m.window_sum >= -exact_t'(m.lost > 2 ? m.lost - 1 : 1))) begin
+    if (in_zero_band(m.window_sum, m.lost)) begin
+      if (fraction) return second_window(m, a, b, neg, win_w);
       m.res = '0;
       m.res_lo = '0;
       return m;
@@ -199,6 +209,96 @@ package krl_fp_sop_model_pkg;
     rounded = round_window(m.window_sum, fraction, m.unit_log2);
     m.res = rounded.value;
     m.res_lo = low_part(m.res, rounded, m.window_sum, fraction, m.unit_log2);
+    return m;
+  endfunction
+
+  function automatic bit in_zero_band(exact_t window_sum, int lost);
+    return window_sum == 0 || (lost > 0 && window_sum < 0
+        && window_sum >= -exact_t'(lost > 2 ? lost - 1 : 1));
+  endfunction
+
+  // Sign of a product and its magnitude cut to whole units, that is rounded toward zero
+  function automatic exact_t truncate_units(exact_t p, int unit_log2);
+    return p < 0 ? -((-p) >>> unit_log2) : p >>> unit_log2;
+  endfunction
+
+  // The second window. Its sign bit lies c = clog2(n + 1) places above the first window's
+  // last place, or, when the highest product with lost bits (exponent sum El) has its top
+  // place more than c + 26 places below that last place, c places above that top place.
+  // In the first case its sum is the exact sum floored product by product to its last
+  // place. In the second it holds only what the products lost in the first window, and the
+  // whole units that they kept are the result when they are not zero, with the lost part as
+  // the low part.
+  function automatic sop_model_t second_window(sop_model_t m, xf_bits_t a[], xf_bits_t b[],
+                                               bit neg[], int unsigned win_w);
+    /* verilator no_inline_task */
+    exact_t p, unit_mask, second_sum, whole, lost_part;
+    int count_w, exp_lost_max, top, deep_gap;
+    bit deep, fraction;
+    rounded_t rounded, whole_rounded;
+
+    m.second = 1'b1;
+    count_w = $clog2(a.size() + 1);
+    deep_gap = count_w + int'(MantW) + 2;
+    exp_lost_max = -1;
+    unit_mask = (exact_t'(1) <<< m.unit_log2) - 1;
+    whole = '0;
+    foreach (a[i]) begin
+      p = product(a[i], b[i], neg[i]);
+      whole += truncate_units(p, m.unit_log2);
+      if ((p & unit_mask) != 0 && exp_of(a[i]) + exp_of(b[i]) > exp_lost_max) begin
+        exp_lost_max = exp_of(a[i]) + exp_of(b[i]);
+      end
+    end
+
+    // Top place of a product field, counted from the first window's last place
+    top  = int'(win_w) - 1 - (m.exp_max - exp_lost_max);
+    deep = top < -deep_gap;
+    if (deep) m.unit_second_log2 = m.unit_log2 + top + 1 + count_w - int'(win_w) - $clog2(a.size());
+    else m.unit_second_log2 = m.unit_log2 + count_w - int'(win_w) - $clog2(a.size());
+
+    // The parts lost in the first window, each below one of its units, are summed apart, so
+    // that a second window below the model's scale can be shifted up without overflow.
+    second_sum = deep ? '0 : whole <<< (m.unit_log2 - m.unit_second_log2);
+    foreach (a[i]) begin
+      p = product(a[i], b[i], neg[i]);
+      lost_part = p - (truncate_units(p, m.unit_log2) <<< m.unit_log2);
+      if (m.unit_second_log2 >= 0) begin
+        unit_mask = (exact_t'(1) <<< m.unit_second_log2) - 1;
+        second_sum += lost_part >>> m.unit_second_log2;
+        if ((lost_part & unit_mask) != 0) m.lost_second++;
+      end else begin
+        second_sum += lost_part <<< -m.unit_second_log2;
+      end
+    end
+    fraction = m.lost_second > 0;
+
+    // Whole units above a deep second window
+    if (deep && whole != 0) begin
+      m.whole = 1'b1;
+      whole_rounded = round_units(whole < 0, magnitude_of(whole), 1'b0, m.unit_log2);
+      m.res = whole_rounded.value;
+      if (fp_is_zero(m.res)) begin
+        m.res_lo = m.res;
+      end else if (fp_is_inf(m.res)) begin
+        m.res_lo = '0;
+      end else if (in_zero_band(second_sum, m.lost_second)) begin
+        m.res_lo = '0;
+      end else begin
+        rounded  = round_window(second_sum, fraction, m.unit_second_log2);
+        m.res_lo = rounded.value;
+      end
+      return m;
+    end
+
+    if (in_zero_band(second_sum, m.lost_second)) begin
+      m.res = '0;
+      m.res_lo = '0;
+      return m;
+    end
+    rounded = round_window(second_sum, fraction, m.unit_second_log2);
+    m.res = rounded.value;
+    m.res_lo = low_part(m.res, rounded, second_sum, fraction, m.unit_second_log2);
     return m;
   endfunction
 

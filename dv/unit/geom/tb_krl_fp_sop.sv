@@ -14,6 +14,16 @@ module tb_krl_fp_sop;
   localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
   localparam logic [2:0][31:0] FarVertex = {32'hced26e98, 32'hcec0e560, 32'hceaf5c29};
 
+  // A hit whose cross-product components cancel in the window of every component, with
+  // the exact values about 2^142 below it, and the triangle (2^-110, 0, 0), (2^80, 2^80, 0),
+  // (2^81, 2^81, 0), whose c is (0, 0, -2^-30)
+  localparam logic [2:0][31:0] DeepVertex0 = {32'hc8f8fe5d, 32'h78837328, 32'hff2aed5b};
+  localparam logic [2:0][31:0] DeepVertex1 = {32'h019830d4, 32'hc6dea4d1, 32'h811c24b1};
+  localparam logic [2:0][31:0] DeepVertex2 = {32'h8004ca05, 32'hbed2c04b, 32'h3af955f5};
+  localparam logic [2:0][31:0] PowerVertex0 = {32'h0, 32'h0, 32'h08800000};
+  localparam logic [2:0][31:0] PowerVertex1 = {32'h0, 32'h67800000, 32'h67800000};
+  localparam logic [2:0][31:0] PowerVertex2 = {32'h0, 32'h68000000, 32'h68000000};
+
   logic clk = 1'b0;
   longint unsigned cycle = 0;
   int errors = 0;
@@ -168,6 +178,20 @@ module tb_krl_fp_sop;
     return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3], low);
   endfunction
 
+  // One component of the cross product of a given triangle's edges
+  function automatic vector_t triangle_case(vector_t v, logic [2:0][31:0] p0, logic [2:0][31:0] p1,
+                                            logic [2:0][31:0] p2, int axis, bit low);
+    /* verilator no_inline_task */
+    xf_bits_t e1[3][2], e2[3][2];
+    for (int k = 0; k < 3; k++) begin
+      two_diff_exact(krl_pkg::xf_from_fp32(p1[k]), krl_pkg::xf_from_fp32(p0[k]), e1[k][1],
+                     e1[k][0]);
+      two_diff_exact(krl_pkg::xf_from_fp32(p2[k]), krl_pkg::xf_from_fp32(p0[k]), e2[k][1],
+                     e2[k][0]);
+    end
+    return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3], low);
+  endfunction
+
   function automatic vector_t empty_vector(int terms);
     /* verilator no_inline_task */
     vector_t v;
@@ -185,10 +209,24 @@ module tb_krl_fp_sop;
 
   // Directed lists, placed against the set's window. A large pair L - L fixes the window, so
   // its last place is 2^(62 - WinW), and the small products that follow lie across or below
-  // it. Index 0 to 5 are cross products of two equal edges, 6 to 13 the small groups, and 14
-  // onward the ends of the exponent range. A list that does not fit the set comes back with
-  // kind -1.
-  localparam int unsigned NumDirected = 19;
+  // it. Index 0 to 5 are cross products of two equal edges, 6 to 13 the small groups, 14 to
+  // 18 the ends of the exponent range, 19 to 27 the cross products of the two triangles
+  // that cancel in the window, and from 28 on lost products at many depths under L - L,
+  // without and with whole units kept in the window, and sums in the zero band of the second
+  // window. A list that does not fit the set comes back with kind -1.
+  localparam int NumDepths = 14;
+  localparam int Depths[NumDepths] = '{1, 2, 20, 28, 29, 30, 31, 32, 40, 60, 100, 200, 500, 1500};
+  localparam int DepthBase = 28;
+  localparam int unsigned NumDirected = DepthBase + 2 * NumDepths + 3;
+
+  // A product of about 2^exponent with the given fraction, split over a and b
+  function automatic vector_t set_product(vector_t v, int i, bit sign, int exponent,
+                                          logic [22:0] frac);
+    /* verilator no_inline_task */
+    v.a[i] = make_fp(sign, exponent / 2, frac);
+    v.b[i] = make_fp(1'b0, exponent - exponent / 2, 23'h0);
+    return v;
+  endfunction
 
   function automatic vector_t directed_vector(int terms, int unsigned win_w, int index);
     /* verilator no_inline_task */
@@ -199,6 +237,17 @@ module tb_krl_fp_sop;
     if (index < 6) begin
       if (terms < 8 || (index >= 3 && terms < 9)) return v;
       v = cross_case(v, 1'b1, index >= 3);
+      v.kind = 100 + index;
+      return v;
+    end
+    if (index >= 19 && index < DepthBase) begin
+      if (terms < 8 || ((index >= 22 && index < 25 || index == 26) && terms < 9)) return v;
+      if (index < 25) begin
+        v = triangle_case(v, DeepVertex0, DeepVertex1, DeepVertex2, (index - 19) % 3, index >= 22);
+      end else begin
+        v = triangle_case(v, PowerVertex0, PowerVertex1, PowerVertex2, index == 27 ? 0 : 2,
+                          index == 26);
+      end
       v.kind = 100 + index;
       return v;
     end
@@ -315,7 +364,40 @@ module tb_krl_fp_sop;
         v.b[1]   = make_fp(1'b0, -1032, 23'h0);
         v.neg[1] = 1'b0;
       end
-      default: v.kind = -1;
+      default: begin
+        if (index < DepthBase + NumDepths) begin
+          // two lost products a unit of their own apart
+          if (terms < 4) v.kind = -1;
+          v = set_product(v, 2, 1'b0, unit - Depths[index-DepthBase], 23'h12_3457);
+          v = set_product(v, 3, 1'b0, unit - Depths[index-DepthBase], 23'h12_3456);
+          v.neg[3] = 1'b1;
+        end else if (index < DepthBase + 2 * NumDepths) begin
+          // whole units kept in the window over a lost product
+          if (terms < 4) v.kind = -1;
+          v.a[2] = make_fp(index % 2 == 1, unit + 3, 23'h0);
+          v = set_product(v, 3, 1'b1, unit - Depths[index-DepthBase-NumDepths], 23'h12_3457);
+        end else if (index == DepthBase + 2 * NumDepths) begin
+          // exact pairs at two depths, the lower one below the second window
+          if (terms < 6) v.kind = -1;
+          v = set_product(v, 2, 1'b0, unit - 100, 23'h12_3457);
+          v = set_product(v, 3, 1'b1, unit - 100, 23'h12_3457);
+          v = set_product(v, 4, 1'b1, unit - 400, 23'h65_4321);
+          v = set_product(v, 5, 1'b0, unit - 400, 23'h65_4321);
+        end else if (index == DepthBase + 2 * NumDepths + 1) begin
+          // the same with the lower pair an ulp apart
+          if (terms < 6) v.kind = -1;
+          v = set_product(v, 2, 1'b0, unit - 100, 23'h12_3457);
+          v = set_product(v, 3, 1'b1, unit - 100, 23'h12_3457);
+          v = set_product(v, 4, 1'b1, unit - 400, 23'h65_4321);
+          v = set_product(v, 5, 1'b0, unit - 400, 23'h65_4320);
+        end else begin
+          // three lost products that leave the first sum at -2 units
+          if (terms < 5) v.kind = -1;
+          v = set_product(v, 2, 1'b1, unit - 200, 23'h12_3457);
+          v = set_product(v, 3, 1'b1, unit - 201, 23'h00_0001);
+          v = set_product(v, 4, 1'b0, unit - 199, 23'h40_0000);
+        end
+      end
     endcase
     return v;
   endfunction
@@ -329,7 +411,7 @@ module tb_krl_fp_sop;
     v.a = new[terms];
     v.b = new[terms];
     v.neg = new[terms];
-    v.kind = $urandom_range(0, 11);
+    v.kind = $urandom_range(0, 12);
     base_a = $urandom_range(0, 800) - 400;
     base_b = $urandom_range(0, 600) - 300;
     spread = $urandom_range(0, 3) == 0 ? 100 : 20;
@@ -458,6 +540,36 @@ module tb_krl_fp_sop;
           v.b[i] = rand_operand(-345, 255);
         end
       end
+      // a cancelling pair over products at random depths below the window, now and then in
+      // pairs or kept whole in the window
+      12: begin
+        target = $urandom_range(0, 1800) - 200;
+        v.a[0] = rand_fp(target / 2 - 2, target / 2);
+        v.b[0] = rand_fp(target - target / 2 - 2, target - target / 2);
+        if (terms >= 2) begin
+          v.a[1]   = v.a[0];
+          v.b[1]   = v.b[0];
+          v.neg[1] = !v.neg[0];
+        end
+        for (i = 2; i < terms; i++) begin
+          case ($urandom_range(
+              0, 5
+          ))
+            0: spread = $urandom_range(int'(win_w) - 50, int'(win_w) + 10);
+            1: spread = $urandom_range(int'(win_w) + 10, int'(win_w) + 200);
+            2: spread = $urandom_range(int'(win_w) + 20, int'(win_w) + 40);
+            default: spread = $urandom_range(int'(win_w) + 10, int'(win_w) + 1800);
+          endcase
+          v = set_product(v, i, 1'($urandom), target - spread, 23'($urandom));
+          if ($urandom_range(0, 3) == 0) v.a[i][22:0] = '0;
+          if (i > 2 && $urandom_range(0, 3) == 0) begin
+            v.a[i]   = v.a[i-1];
+            v.b[i]   = v.b[i-1];
+            v.neg[i] = !v.neg[i-1];
+            if ($urandom_range(0, 1) == 1) v.a[i] ^= XfW'(1);
+          end
+        end
+      end
       default: ;
     endcase
     if (power_b) begin
@@ -474,6 +586,8 @@ module tb_krl_fp_sop;
   int lost_counts[NumSets][4];
   int directed[NumSets];
   int zero_bands[NumSets];
+  int second_results[NumSets];
+  int whole_results[NumSets];
 
   // Both ends of the exponent range, over all sets
   localparam int EndBinades = 16;
@@ -490,6 +604,8 @@ module tb_krl_fp_sop;
       zero_bands[set]++;
     end
     lost_counts[set][m.lost>2?3 : m.lost]++;
+    if (m.second) second_results[set]++;
+    if (m.whole) whole_results[set]++;
     if (exp_of(m.res) >= ExpTop - EndBinades && exp_of(m.res) < ExpTop) top_results++;
     if (exp_of(m.res) > 0 && exp_of(m.res) <= EndBinades) bottom_results++;
     if (exp_of(m.res) == ExpTop) saturated++;
@@ -532,13 +648,26 @@ module tb_krl_fp_sop;
       fail($sformatf(
            "set %0d: one lost product, got %h, exact sum rounds to %h", set, got, m.exact_res));
     end
+    if (m.second && m.lost_second == 0 && got !== m.exact_res) begin
+      fail($sformatf(
+           "set %0d: second window without lost bits, got %h, exact sum rounds to %h",
+           set,
+           got,
+           m.exact_res
+           ));
+    end
+    if (m.whole && got !== m.exact_res) begin
+      fail($sformatf("set %0d: whole units, got %h, exact sum rounds to %h", set, got, m.exact_res
+           ));
+    end
     if (m.lost > 0 && !within_bound(got, m)) begin
       fail($sformatf(
-           "set %0d kind %0d: %h is %0d lost units or more from the exact sum, a%s b%s",
+           "set %0d kind %0d: %h is %0d lost units or more from the exact sum, neg %p a%s b%s",
            set,
            v.kind,
            got,
-           m.lost,
+           m.second ? m.lost_second : m.lost,
+           v.neg,
            hex_list(
                v.a
            ),
@@ -558,7 +687,10 @@ module tb_krl_fp_sop;
     int exponent;
     exponent = exp_of(got) - int'(Bias);
     tiny = exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias));
-    bound = exact_t'(m.lost) <<< m.unit_log2;
+    // A second window without lost bits is held to the exact rounding instead.
+    if (m.second && m.lost_second == 0) return 1'b1;
+    if (m.second) bound = exact_t'(m.lost_second) <<< m.unit_second_log2;
+    else bound = exact_t'(m.lost) <<< m.unit_log2;
     if (exp_of(got) == ExpTop) begin
       return magnitude_of(m.exact) + bound >= (exact_t'(1) <<< (ScaleLog2 + int'(Bias)));
     end
@@ -593,7 +725,7 @@ module tb_krl_fp_sop;
            )
            ));
     end
-    if (m.lost == 0 && got !== m.exact_lo) begin
+    if ((m.lost == 0 || (m.second && m.lost_second == 0)) && got !== m.exact_lo) begin
       fail($sformatf(
            "set %0d: no lost bits, low %h, exact residual rounds to %h", set, got, m.exact_lo));
     end
@@ -654,6 +786,7 @@ module tb_krl_fp_sop;
   end
 
   initial begin
+    int total_second = 0, total_whole = 0;
     $urandom(11);
     void'($value$plusargs("max_shown=%d", max_shown));
     wait (cycle == NumCycles + 10);
@@ -664,7 +797,13 @@ module tb_krl_fp_sop;
              lost_counts[s][2], lost_counts[s][3]);
       $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
                exact_zeros[s], lost_zeros[s], zero_bands[s]);
+      $display("         second-window results %0d (%0d of them whole units)", second_results[s],
+               whole_results[s]);
+      total_second += second_results[s];
+      total_whole += whole_results[s];
     end
+    $display("second-window results %0d, %0d of them whole units", total_second, total_whole);
+    if (total_second == 0 || total_whole == 0) fail("no second-window or whole-unit results");
     $display("range ends: %0d results in the top %0d binades and %0d in the bottom ones,",
              top_results, EndBinades, bottom_results);
     $display("  %0d saturated, %0d exact sums below the range, largest product above 2^1023",
