@@ -129,7 +129,8 @@ module krl_fp_two_diff
 
   fp32_t s4_larger_q, s4_smaller_q;
   logic [Fp32FracW-1:0] s4_hi_frac_q;
-  exp_calc_t s4_hi_exp_q, s4_ref_exp_q;
+  logic [XfExpW-1:0] s4_hi_exp_q;
+  exp_calc_t s4_ref_exp_q;
   logic [LowW-1:0] s4_lo_mag_q;
   logic s4_sign_q, s4_lo_sign_q;
   logic s4_zero_q;
@@ -139,7 +140,7 @@ module krl_fp_two_diff
     s4_larger_q  <= s3_larger_q;
     s4_smaller_q <= s3_smaller_q;
     s4_hi_frac_q <= hi_rounded[Fp32MantW] ? '0 : hi_rounded[Fp32FracW-1:0];
-    s4_hi_exp_q  <= s3_exp_q + exp_calc_t'(hi_rounded[Fp32MantW]);
+    s4_hi_exp_q  <= XfExpW'(s3_exp_q + exp_calc_t'(hi_rounded[Fp32MantW]));
     s4_ref_exp_q <= s3_exp_q;
     s4_lo_mag_q  <= lo_mag;
     s4_sign_q    <= s3_larger_q[Fp32W-1];
@@ -151,7 +152,7 @@ module krl_fp_two_diff
   // Renormalize the remainder and pack
   logic [LowCountW-1:0] lo_zeros;
   logic [LowW-1:0] lo_norm;
-  exp_calc_t lo_exp;
+  logic [XfExpW-1:0] lo_exp;
   xf_t hi, lo;
 
   krl_fp_lzc #(
@@ -163,27 +164,20 @@ module krl_fp_two_diff
 
   always_comb begin
     lo_norm = s4_lo_mag_q << lo_zeros;
-    lo_exp = s4_ref_exp_q - exp_calc_t'(Fp32MantW) - exp_calc_t'(lo_zeros);
+    lo_exp = XfExpW'(s4_ref_exp_q - exp_calc_t'(Fp32MantW) - exp_calc_t'(lo_zeros));
 
-    hi = {s4_sign_q, s4_hi_exp_q[XfExpW-1:0], s4_hi_frac_q};
-    if (lo_norm == '0 || lo_exp <= 0) begin
+    hi = {s4_sign_q, s4_hi_exp_q, s4_hi_frac_q};
+    if (lo_norm == '0) begin
       lo = {s4_lo_sign_q, {XfMagW{1'b0}}};
     end else begin
-      lo = {s4_lo_sign_q, lo_exp[XfExpW-1:0], lo_norm[LowW-2-:XfFracW]};
+      lo = {s4_lo_sign_q, lo_exp, lo_norm[LowW-2-:XfFracW]};
     end
 
-    // FP32 operands keep the saturation and flush arms out of reach.
     if (s4_far_q) begin
       hi = xf_from_fp32(s4_larger_q);
       lo = xf_from_fp32(s4_smaller_q);
     end else if (s4_zero_q) begin
       hi = '0;
-      lo = '0;
-    end else if (s4_hi_exp_q >= exp_calc_t'(XfExpMax)) begin
-      hi = {s4_sign_q, XfExpMax, {XfFracW{1'b0}}};
-      lo = '0;
-    end else if (s4_hi_exp_q <= 0) begin
-      hi = {s4_sign_q, {XfMagW{1'b0}}};
       lo = '0;
     end
   end
