@@ -80,7 +80,7 @@ Units
    * - ``krl_desc_cache``
      - 64-entry fully associative descriptor cache with its own read master.
    * - ``krl_geom_pos``, ``krl_geom_attr``
-     - The two geometry phases, built from the FP32 operators. The position
+     - The two geometry phases, built from the xf operators. The position
        phase first scales the direction by a power of two. The attribute phase holds the curvature term
        (``krl_curvature``, with ``krl_oct_decode``) and the major axis
        (``krl_major_axis``).
@@ -97,7 +97,7 @@ Units
    * - ``krl_regs``
      - APB4 registers.
    * - ``krl_fp_two_diff``, ``krl_fp_sop``, ``krl_fp_mul``, ``krl_fp_lzc``
-     - FP32 operators of the geometry phases and the gate (exact difference,
+     - xf operators of the geometry phases and the gate (exact difference,
        sum of products, product, leading-zero count). ``krl_fp_sop`` is built
        from ``krl_fp_sop_term`` and ``krl_fp_sop_sum``.
    * - ``krl_sfu_table``
@@ -270,7 +270,7 @@ in A + 23 and read in A + 24.
 The RAM wrapper returns the old row for a read in the cycle of a write to it,
 and holds read data only until the next read, so the attribute phase takes each
 group in the cycle its data arrives. The q/dir and F groups share one table with
-a lane mask. Every q/dir write falls on an even cycle and every F write on an
+a bit mask. Every q/dir write falls on an even cycle and every F write on an
 odd one, and the same holds for their reads the other way round, so the table
 sees at most one write and one read per cycle. γ does not pass through the
 position phase. It goes into the dispatch info table with the secondary flag
@@ -318,12 +318,28 @@ error, so it is never reallocated while pinned.
 Geometry and the special-function unit
 ======================================
 
+The hit path computes in one internal float, xf: the FP32 significand with an
+11-bit exponent (bias 1023), 35 bits in all, where exponent zero is a signed
+zero and there are no denormals. Every intermediate of a screened hit lies
+between 2^-745 (an image term u·B of the major axis) and 2^555 (the curvature
+factor 2·w_hit/D), far inside the xf range of 2^-1022 to 2^1023, so no
+operator of the hit path flushes or saturates. Each operator asserts in
+simulation that its packed result does neither unless the exact result is
+zero (``xf_range_a``), which catches any fault in this range argument. FP32
+request fields and record words become xf where they enter the datapath,
+which is exact, so a hit whose intermediates stay in the FP32 range gets the
+same bits as an FP32 datapath would give. Only ``w_out`` and ``gamma_out`` go
+back to FP32 (``xf_to_fp32``), where they can overflow to ±infinity or flush
+to a signed zero. The status rules still compare cc and \|A_uv\| with
+2^-126, by an exponent compare beside the log request, and a w_hit below
+2^-126 is flushed before it reaches its log, F or ``w_out``.
+
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
-a − b as a rounded high part and an exact low part. ``krl_fp_sop`` sums a
-parameter number of signed FP32 products (2 to 9 in this design, in ten
-parameter sets) with a single rounding, six cycles after its operands. It
-holds no logic of its own and wires one ``krl_fp_sop_term`` per product into
-one ``krl_fp_sop_sum``:
+a − b of two FP32 values as a rounded xf high part and an exact xf low part.
+``krl_fp_sop`` sums a parameter number of signed xf products (2 to 9 in this
+design, in ten parameter sets) with a single rounding, six cycles after its
+operands. It holds no logic of its own and wires one ``krl_fp_sop_term`` per
+product into one ``krl_fp_sop_sum``:
 
 * ``krl_fp_sop_term`` is stage 1 of one product. It multiplies the first
   mantissa by each half of the second, which gives two exact partial products,
@@ -341,8 +357,10 @@ The window's last place is u = 2^(Ea + Eb + 2 − WinW), where Ea and Eb are
 the unbiased exponents of the two factors with the largest exponent sum. A
 product that has a bit set below u loses bits. We floor every such product to
 a multiple of u, whatever its sign, so with k products losing bits the window
-sum S lies below the exact sum E by less than k·u. The outputs follow from k
-and S:
+sum S lies below the exact sum E by less than k·u. A negative S within
+(k − 1)·u of zero can therefore hide an exact zero, and so can S = 0 and
+S = −u for any k. These sums form the zero band, and for them the result
+comes from a second window. The outputs follow from k and S:
 
 .. list-table::
    :header-rows: 1
@@ -354,17 +372,34 @@ and S:
    * - k = 0
      - E rounded once to nearest even
      - E − ``res_o`` rounded once to nearest even
-   * - k ≥ 2 and −(k − 1)·u ≤ S < 0
-     - +0
-     - +0
+   * - k ≥ 1 and S in the zero band
+     - the second window's result
+     - the second window's low part
    * - any other k ≥ 1
      - S + u/2 rounded to nearest even, but kept in whole units of u below
        2^24·u (S for S ≥ 0, S + u for S < 0)
      - (S + u/2) − ``res_o`` under the same rule as ``res_o``
 
-In every case a result below 2^-126 is flushed to a zero of its sign, and
-one that rounds to 2^128 or more saturates to infinity, with ``res_lo_o``
-zero. A zero sum and an exact ``res_o`` give a ``res_lo_o`` of +0.
+The second window is as wide as the adder of the first (``WinW`` plus
+⌈log2 n⌉ + 1 bits for n products) and sums every product modulo its width,
+floored to its own last place u2. Its sign bit sits c = ⌈log2(n + 1)⌉ places
+above a reference place. That place is u when the highest product that lost
+bits has the top of its 48-bit field at most c + 26 places below u. The
+window then continues the first one downward, and its sum S2 is E floored
+product by product to u2. When that product lies deeper, the reference is the
+top of its field, and the window holds
+only what the products lost in the first window. The whole units that they
+kept add up to W = S + u·(negative products that lost bits). A nonzero W is
+the result, exact, with the second window's sum as its low part, because the
+lost bits stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
+With k2 products losing bits below u2, S2 gives the results by the first
+table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
+in its own zero band returns +0 on both outputs.
+
+In every case a result below 2^-1022 is flushed to a zero of its sign, and
+one that rounds to 2^1024 or more saturates to infinity, with ``res_lo_o``
+zero. Neither happens for a screened hit. A zero sum and an exact ``res_o``
+give a ``res_lo_o`` of +0.
 
 This gives the guarantees that the rest of the block relies on, for every
 parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
@@ -374,19 +409,23 @@ parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
   bits and whether they cancel in pairs or not.
 * With no lost products both outputs are correctly rounded. With one lost
   product ``res_o`` still is wherever \|E\| is at least 2^24·u.
-* Otherwise ``res_o`` is within k·u plus half its own ulp of E, and a zero
-  ``res_o`` means \|E\| < k·u (u when k is 1).
+* When S is in the zero band, both outputs are correctly rounded if no
+  product loses bits below u2. Otherwise ``res_o`` is within k2·u2 plus half
+  its own ulp of E, and a zero ``res_o`` means \|E\| < k2·u2.
+* Outside the zero band ``res_o`` is within k·u plus half its own ulp of E
+  and never zero.
 
-The zero band is what makes the first guarantee hold. Flooring makes a
-product and its exact negative sum to −u, so the cross product of two equal
-high and low edges, whose eight products cancel in four pairs, comes out as
-a few units of u below zero. Products that do not pair up can do the same
-whenever their lost parts add up to whole units. We cannot tell an exact zero
-from a sum a fraction of a unit away without a second accumulator for the
-lost bits, so stage 3 counts the lost products and stage 5 returns zero for
-the whole band, next to the leading-zero count. With a single lost product
-there is no band, and the sums 0 and −u give zero by the rounding rule
-alone.
+Flooring makes a product and its exact negative sum to −u, so the cross
+product of two equal high and low edges, whose eight products cancel in four
+pairs, comes out as a few units of u below zero. Products that do not pair
+up can do the same whenever their lost parts add up to whole units. The
+first window cannot tell an exact zero from a sum a fraction of a unit away,
+so stage 3 sums both windows side by side and counts the lost products of
+each, and stage 5 picks the result next to the leading-zero counts. For
+example, the triangle (2^-110, 0, 0), (2^80, 2^80, 0), (2^81, 2^81, 0) has
+c = (0, 0, −2^-30). The products of the high parts of c_z cancel at 2^161,
+while −2^-29 and 2^-30 lie 190 binades below them. The deep second window
+holds both, so c_z comes out as −2^-30 with no lost bits.
 
 We split the operator this way because the sets of 8 and 9 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The
@@ -403,7 +442,11 @@ term, and γ_out and the axis follow two cycles later. The SFU lanes answer exac
 cycles after a request. log2 splits the operand into its exponent and mantissa
 and evaluates a quadratic piece of log2(1 + x) from a table of coefficients,
 with 64 pieces per function (and two sets for rsqrt, by exponent parity).
-Every lane has one owner that sends it one function, so the configuration
+The operand is an xf, so log2 returns an s10.20 value whose integer part is
+the unbiased exponent, and rcp and rsqrt return the 1.20 mantissa with a
+12-bit exponent (−e − 1 and −⌊e/2⌋ − 1 for the unbiased exponent e). The
+position phase packs the reciprocal of D/2 back into xf with no range check,
+because D/2 lies between 2^-299 and 2^262. Every lane has one owner that sends it one function, so the configuration
 gives each lane that function alone, and the lane holds only its table and its
 output path. The table is generated by ``scripts/gen_sfu_table.py``, which
 replays the lane's integer datapath over every mantissa and checks the error
@@ -426,14 +469,17 @@ vectors, takes their reciprocal square roots from the SFU and refines each
 with one Newton step. The sum (n̂1 − n̂0)·q1 + (n̂2 − n̂0)·q2 is formed from the
 exact differences of the integer normals, so equal encodings give exactly zero
 and nearly equal ones stay accurate. The last sum adds γ, F times that sum and
-F times the Newton corrections. The sign of Σ n̂_k·d sets the signs of its
+F times the Newton corrections. q1 and q2 stay below 2^131 and F lies between
+2^-388 and 2^555, so F needs no scaling. It enters only through the products
+F·N and F·(s·C) of the last sum, which stay between about 2^-600 and 2^412,
+inside the xf range. The sign of Σ n̂_k·d sets the signs of its
 terms, so it gives γ plus or minus the term directly, with no negation
 afterwards.
 
 For the major axis the position phase computes B1 = (d × e2)·c and
 B2 = (e1 × d)·c, the triple-product form of the barycentric weights. The Gram
 form (d·e1)(e2·e2) − (d·e2)(e1·e2) cancels badly on thin triangles, and even
-the triple products need both factors carried as high and low FP32 pairs,
+the triple products need both factors carried as high and low xf pairs,
 because a thin world triangle with an ordinary UV map magnifies any error
 across the triangle by one over the sine of its angle. So u = d × (p2 − p0),
 v = (p1 − p0) × d and c = p0 × p1 + p1 × p2 + p2 × p0 are each formed from the
@@ -443,9 +489,11 @@ its own c from the exact edges. A nearly singular UV map magnifies the error of
 the weights themselves, so we keep each weight as the rounded sum and a low
 part, the exact remainder rounded once. For example, a map with u0 near
 −5·10^7 and the other coordinates near 10^-4 would turn the axis by 0.09 if
-the weights were rounded to FP32 alone. Both parts of both weights are scaled
-by the same power of two, so that the larger high part lies in [1, 2), and all
-four go into the axis table. The attribute phase forms each image component as
+the weights were rounded to 24 bits alone. All four parts go into the axis
+table unscaled. Only the ratio of the weights matters, but a common scale that
+puts the larger one in [1, 2) would push the image terms of the smaller one
+below the xf range when the two are far apart (B1 = 2^392 and B2 = 2^-596 give
+terms near 2^-1137). The attribute phase forms each image component as
 u1·B1 + u2·B2 − u0·B1 − u0·B2 from the record's UV values and both parts of
 the weights, eight products with one rounding, and normalizes the result with
 one reciprocal square root.
@@ -455,7 +503,9 @@ Cone update and reorder buffer
 
 The cone update applies the status priority, forms the λ sum in fixed point
 with two extra fraction bits so that the halves and the quarter stay exact,
-applies the n·d clamp, rounds to s5.8 and clamps. It takes three cycles.
+applies the n·d clamp, rounds to s5.8 and clamps. It takes three cycles. The
+sum is 36 bits (s13.22). The logs of an xf lie within ±1,024, so every
+partial sum stays within ±2,500 and the sum never wraps.
 
 The reorder buffer keeps the hits of each ordering domain as a linked list of
 tags. A list is selected by the low log2(``num_warps``) bits of the warp, and
@@ -480,7 +530,8 @@ Geometry-LOD gate
 
 The gate flushes denormal inputs as it registers a query, then screens it and
 reads the group's level count. The width comes from ``krl_fp_sop`` (two terms,
-one rounding) and the reciprocal of the budget from the gate's own SFU lane,
+one rounding in xf, then ``xf_to_fp32``, which together are the single FP32
+rounding of the width) and the reciprocal of the budget from the gate's own SFU lane,
 and both arrive together. The budget is read as the reciprocal is requested,
 two cycles after acceptance. Two terms round correctly once the window holds a
 whole product, because only the smaller term can lose bits, so the width uses
@@ -496,13 +547,18 @@ RAMs
 ====
 
 Each cone group has its own table of 128 rows, and a build has only the tables
-of its features. The base group is 151 bits wide, the q/dir and F groups share
-a 320-bit table with a lane mask (288 and 32 bits), and the axis group is 128
+of its features. The base group is 151 bits wide. It holds w_hit as the FP32
+``w_out``, the logs of w_hit, cd and cc (s10.20) and three flags. The scaled
+direction gives dd in [1, 12), so its log is stored as s2.20 and sign-extended
+where the cone update reads it. The q/dir and F groups share a 341-bit table
+(q1 and q2 in xf and the direction in FP32, 306 bits, and F in xf, 35 bits),
+which is written with a bit mask because the two groups arrive in different
+cycles. The axis group holds the high and low parts of B1 and B2 in xf, 140
 bits. The reorder-buffer row is 82 bits, plus 46 bits of minor level and major
-axis in builds with the anisotropic footprint. ``krl_pkg`` packs the groups of
-a build into that row and unpacks them, leaving the missing fields zero. The
-RAM wrapper tiles a row in 64-bit macro columns, so the macro count follows the
-width.
+axis in builds with the anisotropic footprint. ``krl_pkg`` packs the result
+groups of a build into that row and unpacks them, leaving the missing fields
+zero. The RAM wrapper tiles a row in 64-bit macro columns, so the macro count
+follows the width.
 
 .. list-table::
    :header-rows: 1
@@ -513,9 +569,9 @@ width.
      - Minimal build
      - Form
    * - Cone tables
-     - 128 x 151, 128 x 320 and 128 x 128
+     - 128 x 151, 128 x 341 and 128 x 140
      - 128 x 151
-     - 3, 5 and 2 register-file macros (3 in the minimal build)
+     - 3, 6 and 3 register-file macros (3 in the minimal build)
    * - Dispatch info (secondary flag, status and γ)
      - 128 x 37
      - 128 x 37

@@ -2,7 +2,8 @@
 //
 // We take the edges as exact high and low pairs, form each cross-product component with one
 // rounding, then c.c, c.d, d.d and w_hit = w + gamma * t, and send their logarithms through two
-// SFU lanes. The curvature build adds q1, q2 and 2 * w_hit / D, and the anisotropic build the
+// SFU lanes. Every value after the inputs is in xf, whose exponent holds every intermediate of a
+// screened hit. The curvature build adds q1, q2 and 2 * w_hit / D, and the anisotropic build the
 // barycentric weights of the projected direction, both from the positions. Each group of results
 // is written to its own table at a fixed cycle, so the attribute phase can start before the last
 // one is ready. Hits arrive on even cycles, and every operator serves one operation on each phase.
@@ -44,9 +45,9 @@ module krl_geom_pos
     output logic  [TagW-1:0] qdir_wr_tag_o,
     output qdir_t            qdir_o,
 
-    output logic             f_wr_o,
-    output logic  [TagW-1:0] f_wr_tag_o,
-    output fp32_t            f_o,
+    output logic            f_wr_o,
+    output logic [TagW-1:0] f_wr_tag_o,
+    output xf_t             f_o,
 
     output logic              aniso_wr_o,
     output logic   [TagW-1:0] aniso_wr_tag_o,
@@ -86,11 +87,11 @@ module krl_geom_pos
   localparam int unsigned FWriteCycle = FCycle + MulLat;
 
   // Anisotropy: u = d x e2, v = e1 x d and c from the positions with their low parts, then
-  // B1 = u.c, B2 = v.c and a scale
+  // B1 = u.c and B2 = v.c
   localparam int unsigned SideCycle = 0;
   localparam int unsigned WeightCycle = SideCycle + SopLat + 2;
-  localparam int unsigned ScaleCycle = WeightCycle + SopLat + 1;
-  localparam int unsigned AnisoCycle = ScaleCycle + 1;
+  localparam int unsigned HoldCycle = WeightCycle + SopLat + 1;
+  localparam int unsigned AnisoCycle = HoldCycle + 1;
 
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
     return a > b ? a : b;
@@ -157,7 +158,7 @@ module krl_geom_pos
   end
 
   // Edges: e1 on odd cycles, e2 on even cycles
-  krl_fp_pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
+  krl_xf_pair_t [NumAxes-1:0] edge_now, edge1_q, edge2_q;
 
   for (genvar k = 0; k < NumAxes; k++) begin : g_edge
     krl_fp_two_diff #(
@@ -180,9 +181,9 @@ module krl_geom_pos
   end
 
   // Cross products: cx then cy on one operator, cz then w_hit on the other
-  krl_fp_pair_t [NumAxes-1:0] edge2;
+  krl_xf_pair_t [NumAxes-1:0] edge2;
   krl_cross_terms_t cross_xy, cross_zw;
-  fp32_t cross_xy_res, cross_zw_res;
+  xf_t cross_xy_res, cross_zw_res;
 
   always_comb begin
     edge2 = phase_i ? edge_now : edge2_q;
@@ -192,8 +193,8 @@ module krl_geom_pos
     end else begin
       cross_xy = cross_terms(edge1_q[AxisZ], edge2[AxisX], edge1_q[AxisX], edge2[AxisZ]);
       cross_zw = '0;
-      cross_zw.a[1:0] = {in_q.gamma, in_q.w};
-      cross_zw.b[1:0] = {in_q.t, Fp32One};
+      cross_zw.a[1:0] = {xf_from_flushed(in_q.gamma), xf_from_flushed(in_q.w)};
+      cross_zw.b[1:0] = {xf_from_flushed(in_q.t), XfOne};
     end
   end
 
@@ -224,8 +225,9 @@ module krl_geom_pos
   );
 
   // Cross-product hold and w_hit line
-  fp32_t [  NumAxes-1:0] cross_q;
-  fp32_t [WhitOutSlot:0] whit_q;
+  // w_hit below 2^-126 is flushed here, so the log, F and w_out all see the flushed width.
+  xf_t [  NumAxes-1:0] cross_q;
+  xf_t [WhitOutSlot:0] whit_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -233,23 +235,27 @@ module krl_geom_pos
       cross_q[AxisZ] <= cross_zw_res;
     end else begin
       cross_q[AxisY] <= cross_xy_res;
-      whit_q <= {whit_q[WhitOutSlot-1:0], cross_zw_res};
+      whit_q <= {whit_q[WhitOutSlot-1:0], xf_flush_fp32(cross_zw_res)};
     end
   end
 
   // Dot products: c.d then c.c on one operator, d.d on the other
-  fp32_t [DotTerms-1:0] dot_cd_a, dot_cd_b, dot_dd_a;
-  fp32_t dot_cd_res, dot_dd_res;
+  xf_t [NumAxes-1:0] dir_xf;
+  xf_t [DotTerms-1:0] dot_cd_a, dot_cd_b, dot_dd_a;
+  xf_t dot_cd_res, dot_dd_res;
 
   always_comb begin
+    for (int k = 0; k < NumAxes; k++) begin
+      dir_xf[k] = xf_from_flushed(dir_q[DirSlot][k]);
+    end
     if (phase_i) begin
       dot_cd_a = cross_q;
       dot_cd_b = cross_q;
       dot_dd_a = '0;
     end else begin
       dot_cd_a = {cross_q[AxisZ], cross_xy_res, cross_q[AxisX]};
-      dot_cd_b = dir_q[DirSlot];
-      dot_dd_a = dir_q[DirSlot];
+      dot_cd_b = dir_xf;
+      dot_dd_a = dir_xf;
     end
   end
 
@@ -298,6 +304,13 @@ module krl_geom_pos
   krl_log_t log_dd_q, log_cd_q;
   logic cd_zero_q;
 
+  // cc below 2^-126 counts as zero, by an exponent compare beside the log request
+  logic [SfuLat-1:0] cc_below_q;
+
+  always_ff @(posedge clk_i) begin
+    cc_below_q <= {cc_below_q[SfuLat-2:0], xf_below_fp32(dot_cd_res[XfFracW+:XfExpW])};
+  end
+
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
       log_dd_q  <= sfu_rsp_i[0].log2;
@@ -309,14 +322,14 @@ module krl_geom_pos
   // Base group
   always_comb begin
     base_o         = '0;
-    base_o.w_hit   = whit_q[WhitOutSlot];
+    base_o.w_hit   = xf_to_fp32(whit_q[WhitOutSlot]);
     base_o.log_w   = sfu_rsp_i[0].log2;
     base_o.log_cd  = log_cd_q;
     base_o.log_cc  = sfu_rsp_i[1].log2;
-    base_o.log_dd  = log_dd_q;
+    base_o.log_dd  = krl_log_dd_t'(log_dd_q);
     base_o.w_zero  = sfu_rsp_i[0].is_zero;
     base_o.cd_zero = cd_zero_q;
-    base_o.cc_zero = sfu_rsp_i[1].is_zero;
+    base_o.cc_zero = cc_below_q[SfuLat-1];
   end
 
   assign base_wr_o      = valid_q[BaseCycle];
@@ -330,13 +343,17 @@ module krl_geom_pos
     localparam int unsigned WhitFSlot = slot_for(WhitCycle + SopLat, FCycle);
 
     // q1 = 2 p1 - p0 - p2 on odd cycles and q2 = 2 p2 - p0 - p1 on even cycles, one rounding each
-    fp32_t [NumAxes-1:0] q_res, q1_hold;
+    xf_t [NumAxes-1:0] q_res, q1_hold;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_q
-      fp32_t [2:0] q_a;
+      fp32_t [2:0] q_pos;
+      xf_t   [2:0] q_a;
 
-      assign q_a = phase_i ? {in_q.pos[1][k], in_q.pos[0][k], in_q.pos[2][k]} :
+      assign q_pos = phase_i ? {in_q.pos[1][k], in_q.pos[0][k], in_q.pos[2][k]} :
           {in_q.pos[2][k], in_q.pos[0][k], in_q.pos[1][k]};
+      assign q_a = {
+        xf_from_flushed(q_pos[2]), xf_from_flushed(q_pos[1]), xf_from_flushed(q_pos[0])
+      };
 
       krl_fp_sop #(
           .NumTerms   (3),
@@ -346,7 +363,7 @@ module krl_geom_pos
       ) u_q (
           .clk_i   (clk_i),
           .a_i     (q_a),
-          .b_i     ({Fp32Two, Fp32One, Fp32One}),
+          .b_i     ({XfTwo, XfOne, XfOne}),
           .neg_i   (3'b011),
           .res_o   (q_res[k]),
           .res_lo_o()
@@ -373,8 +390,8 @@ module krl_geom_pos
     // Because |e1k e2k| <= (e1k^2 + e2k^2) / 2, the sum is at least half its largest product, so
     // cutting the nine terms at one product width moves it by less than 2^-41 of its value,
     // which the 20-bit reciprocal cannot see.
-    fp32_t [GramTerms-1:0] gram_a, gram_b;
-    fp32_t half_d;
+    xf_t [GramTerms-1:0] gram_a, gram_b;
+    xf_t half_d;
 
     always_comb begin
       for (int k = 0; k < NumAxes; k++) begin
@@ -400,23 +417,19 @@ module krl_geom_pos
         .res_lo_o()
     );
 
-    // Reciprocal back to FP32. A zero D gives zero, so the curvature term vanishes.
-    fp32_t rcp_fp;
-    logic signed [SfuExpW:0] rcp_exp;
+    // Reciprocal back to xf. A zero D gives zero, so the curvature term vanishes. D / 2 lies
+    // within 2^-299 to 2^262, so the biased exponent needs no range checks.
+    xf_t rcp_xf;
+    logic [XfExpW-1:0] rcp_exp;
 
-    assign rcp_exp = (SfuExpW + 1)'(sfu_rsp_i[LaneRcp].exp) + (SfuExpW + 1)'(Fp32Bias);
+    assign rcp_exp = XfExpW'(sfu_rsp_i[LaneRcp].exp) + XfExpW'(XfBias);
 
     always_comb begin
-      if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf || rcp_exp <= 0) begin
-        rcp_fp = '0;
-      end else if (rcp_exp >= (SfuExpW + 1)'(2 ** Fp32ExpW - 1)) begin
-        rcp_fp = Fp32MaxFinite;
+      if (sfu_rsp_i[LaneRcp].is_zero || sfu_rsp_i[LaneRcp].is_inf) begin
+        rcp_xf = '0;
       end else begin
-        rcp_fp = {
-          1'b0,
-          rcp_exp[Fp32ExpW-1:0],
-          sfu_rsp_i[LaneRcp].mant[LogFracW-1:0],
-          {(Fp32FracW - LogFracW) {1'b0}}
+        rcp_xf = {
+          1'b0, rcp_exp, sfu_rsp_i[LaneRcp].mant[LogFracW-1:0], {(XfFracW - LogFracW) {1'b0}}
         };
       end
     end
@@ -427,7 +440,7 @@ module krl_geom_pos
     ) u_f (
         .clk_i(clk_i),
         .a_i  (whit_q[WhitFSlot]),
-        .b_i  (rcp_fp),
+        .b_i  (rcp_xf),
         .neg_i(1'b0),
         .res_o(f_o)
     );
@@ -462,20 +475,26 @@ module krl_geom_pos
     // So u = d x e2, v = e1 x d and c are each carried as a high and low pair, and the dot
     // products are rounded once. All three are sums of products of the positions, so they
     // start as soon as the hit arrives: u from the input port, v from its register.
-    fp32_t [2:0][NumAxes-1:0] side_pos;
-    fp32_t [NumAxes-1:0] side_dir;
+    xf_t [2:0][NumAxes-1:0] side_pos;
+    xf_t [NumAxes-1:0] side_dir;
 
-    assign side_pos = phase_i ? in_q.pos : in_i.pos;
-    assign side_dir = phase_i ? in_q.dir : in_i.dir;
+    always_comb begin
+      for (int k = 0; k < NumAxes; k++) begin
+        for (int p = 0; p < 3; p++) begin
+          side_pos[p][k] = xf_from_flushed(phase_i ? in_q.pos[p][k] : in_i.pos[p][k]);
+        end
+        side_dir[k] = xf_from_flushed(phase_i ? in_q.dir[k] : in_i.dir[k]);
+      end
+    end
 
     // u[k] = d[k+1] (p2 - p0)[k+2] - d[k+2] (p2 - p0)[k+1] on even cycles and
     // v[k] = (p1 - p0)[k+1] d[k+2] - (p1 - p0)[k+2] d[k+1] on odd cycles
-    fp32_t [NumAxes-1:0] side_hi, side_lo;
+    xf_t [NumAxes-1:0] side_hi, side_lo;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
       localparam int unsigned Next = (k + 1) % NumAxes;
       localparam int unsigned Last = (k + 2) % NumAxes;
-      fp32_t [SideTerms-1:0] side_a, side_b;
+      xf_t [SideTerms-1:0] side_a, side_b;
       logic [SideTerms-1:0] side_neg;
 
       always_comb begin
@@ -505,9 +524,9 @@ module krl_geom_pos
     end
 
     // c = p0 x p1 + p1 x p2 + p2 x p0: cx then cy on one operator, cz on the other
-    function automatic void cross_pos_terms(
-        input fp32_t [2:0][NumAxes-1:0] pos, input int unsigned k,
-        output fp32_t [CrossPosTerms-1:0] a, output fp32_t [CrossPosTerms-1:0] b);
+    function automatic void cross_pos_terms(input xf_t [2:0][NumAxes-1:0] pos, input int unsigned k,
+                                            output xf_t [CrossPosTerms-1:0] a,
+                                            output xf_t [CrossPosTerms-1:0] b);
       int unsigned next, last;
       next = (k + 1) % NumAxes;
       last = (k + 2) % NumAxes;
@@ -515,8 +534,8 @@ module krl_geom_pos
       b = {pos[1][last], pos[2][last], pos[0][last], pos[1][next], pos[2][next], pos[0][next]};
     endfunction
 
-    fp32_t [CrossPosTerms-1:0] cross_xy_a, cross_xy_b, cross_z_a, cross_z_b;
-    fp32_t c_xy_hi, c_xy_lo, c_z_hi, c_z_lo;
+    xf_t [CrossPosTerms-1:0] cross_xy_a, cross_xy_b, cross_z_a, cross_z_b;
+    xf_t c_xy_hi, c_xy_lo, c_z_hi, c_z_lo;
 
     always_comb begin
       cross_pos_terms(side_pos, phase_i ? AxisY : AxisX, cross_xy_a, cross_xy_b);
@@ -555,8 +574,8 @@ module krl_geom_pos
     );
 
     // High parts of u, cx and cz come on even cycles, the rest a cycle or two later.
-    fp32_t [NumAxes-1:0] u_hi_q, u_lo_q, v_hi_q, v_lo_q, c_hi_q, c_lo_q, c_lo;
-    fp32_t c_x_q, c_z_q;
+    xf_t [NumAxes-1:0] u_hi_q, u_lo_q, v_hi_q, v_lo_q, c_hi_q, c_lo_q, c_lo;
+    xf_t c_x_q, c_z_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
@@ -577,8 +596,8 @@ module krl_geom_pos
     assign c_lo = {c_lo_q[AxisZ], phase_i ? c_lo_q[AxisY] : c_xy_lo, c_lo_q[AxisX]};
 
     // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
-    fp32_t [NumAxes-1:0] side_high, side_low;
-    fp32_t b_res, b_lo, b1_hold;
+    xf_t [NumAxes-1:0] side_high, side_low;
+    xf_t b_res, b_lo, b1_hold;
 
     always_comb begin
       side_high = phase_i ? v_hi_q : u_hi_q;
@@ -605,37 +624,16 @@ module krl_geom_pos
       end
     end
 
-    // Scale both weights so that the larger high part lies in [1, 2); the ratio is all that
-    // matters. The low parts take the same power of two, so each pair still sums to its weight.
-    logic [Fp32ExpW-1:0] b_exp_max, b_exp_max_q;
-    fp32_t b1_scaled, b2_scaled;
-
-    function automatic fp32_t rescale(fp32_t value, logic [Fp32ExpW-1:0] exp_max);
-      logic signed [Fp32ExpW+1:0] exp_new;
-      exp_new = (Fp32ExpW + 2)'(value[Fp32MagW-1:Fp32FracW]) - (Fp32ExpW + 2)'(exp_max)
-          + (Fp32ExpW + 2)'(Fp32Bias);
-      if (value[Fp32MagW-1:Fp32FracW] == '0 || exp_new <= 0) begin
-        return {value[Fp32W-1], {(Fp32W - 1) {1'b0}}};
-      end
-      return {value[Fp32W-1], exp_new[Fp32ExpW-1:0], value[Fp32FracW-1:0]};
-    endfunction
-
-    always_comb begin
-      b_exp_max = (b1_hold[Fp32MagW-1:Fp32FracW] > b_res[Fp32MagW-1:Fp32FracW]) ?
-          b1_hold[Fp32MagW-1:Fp32FracW] : b_res[Fp32MagW-1:Fp32FracW];
-      b1_scaled = rescale(b1_hold, b_exp_max);
-      b2_scaled = rescale(b_res, b_exp_max);
-    end
-
-    // The low part of B2 comes a cycle after the others and joins the group at its write.
-    fp32_t b1_q, b2_q, b1_lo_q;
+    // B1 and B2 are kept unscaled, because a common scale could push the smaller one out of
+    // the xf range. The low part of B2 comes a cycle after the others and joins the group at
+    // its write.
+    xf_t b1_q, b2_q, b1_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        b_exp_max_q <= b_exp_max;
-        b1_q        <= b1_scaled;
-        b2_q        <= b2_scaled;
-        b1_lo_q     <= rescale(b_lo, b_exp_max);
+        b1_q    <= b1_hold;
+        b2_q    <= b_res;
+        b1_lo_q <= b_lo;
       end
     end
 
@@ -644,7 +642,7 @@ module krl_geom_pos
       aniso_o.axis_b1    = b1_q;
       aniso_o.axis_b2    = b2_q;
       aniso_o.axis_b1_lo = b1_lo_q;
-      aniso_o.axis_b2_lo = rescale(b_lo, b_exp_max_q);
+      aniso_o.axis_b2_lo = b_lo;
     end
 
     assign aniso_wr_o     = valid_q[AnisoCycle];
@@ -661,8 +659,11 @@ module krl_geom_pos
     unused_rsp = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       unused_rsp ^= ^{sfu_rsp_i[l].valid, sfu_rsp_i[l].is_inf, sfu_rsp_i[l].mant, sfu_rsp_i[l].exp};
+      if (l > 0) begin
+        unused_rsp ^= sfu_rsp_i[l].is_zero;
+      end
       if (l > 1) begin
-        unused_rsp ^= ^{sfu_rsp_i[l].is_zero, sfu_rsp_i[l].log2};
+        unused_rsp ^= ^sfu_rsp_i[l].log2;
       end
     end
   end
@@ -682,6 +683,11 @@ module krl_geom_pos
   assert property (@(posedge clk_i) disable iff (!rst_ni) base_wr_o |-> !phase_i);
   pos_ok_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pos_ok_valid_o |-> !phase_i);
+  // The base table keeps log(d.d) as s2.20, which holds it unless d is zero
+  log_dd_narrow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    base_wr_o |-> log_dd_q == krl_log_t'(krl_log_dd_t'(log_dd_q))
+        || log_dd_q == {1'b1, {(LogW - 1) {1'b0}}});
 
   if (Cfg.en_curvature) begin : g_curv_asserts
     rcp_due_a :
@@ -696,8 +702,8 @@ module krl_geom_pos
   end
 
   if (Cfg.en_aniso) begin : g_aniso_asserts
-    scale_odd_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ScaleCycle] |-> phase_i);
+    hold_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[HoldCycle] |-> phase_i);
   end
 `endif
 

@@ -59,7 +59,7 @@ module krl_intake
     input krl_cone_qdir_t             qdir_i,
     input logic                       f_wr_i,
     input logic            [TagW-1:0] f_wr_tag_i,
-    input fp32_t                      f_i,
+    input xf_t                        f_i,
     input logic                       aniso_wr_i,
     input logic            [TagW-1:0] aniso_wr_tag_i,
     input krl_cone_aniso_t            aniso_i,
@@ -82,7 +82,7 @@ module krl_intake
     // Cone table groups to the attribute phase, each in the cycle after its read
     output krl_cone_base_t  base_o,
     output krl_cone_qdir_t  qdir_o,
-    output fp32_t           f_o,
+    output xf_t             f_o,
     output krl_cone_aniso_t aniso_o
 );
 
@@ -93,7 +93,7 @@ module krl_intake
   } tag_info_t;
 
   typedef struct packed {
-    fp32_t          f;
+    xf_t            f;
     krl_cone_qdir_t qdir;
   } curv_row_t;
 
@@ -105,11 +105,11 @@ module krl_intake
   localparam int unsigned InfoW = $bits(tag_info_t);
   localparam krl_sched_t Sched = krl_schedule(Cfg);
 
-  // The curvature table has one write lane per FP32 field, so q/dir and F
-  // are written in different cycles.
+  // q/dir and F are written in different cycles. The xf q lanes and the FP32
+  // direction lanes differ in width, so the curvature table masks bit by bit.
   localparam int unsigned CurvW = $bits(curv_row_t);
-  localparam int unsigned QdirLanes = ConeQdirW / Fp32W;
-  localparam int unsigned FLanes = ConeFW / Fp32W;
+  localparam int unsigned QdirLanes = ConeQdirW;
+  localparam int unsigned FLanes = ConeFW;
   localparam int unsigned CurvLanes = QdirLanes + FLanes;
 
   // Dispatched-tag line, loaded in attribute cycle 0

@@ -51,14 +51,16 @@ package krl_pkg;
   localparam int unsigned TagMaxW = 8;
 
   // Number formats
-  localparam int unsigned LogIntW = 8;
+  localparam int unsigned LogIntW = 10;
   localparam int unsigned LogFracW = 20;
-  localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s8.20
+  localparam int unsigned LogW = 1 + LogIntW + LogFracW;  // s10.20
+  localparam int unsigned LogDdIntW = 2;
+  localparam int unsigned LogDdW = 1 + LogDdIntW + LogFracW;  // s2.20, log2(d.d) in [0, 3.6)
   localparam int unsigned LodIntW = 5;
   localparam int unsigned LodFracW = 8;
   localparam int unsigned LodW = 1 + LodIntW + LodFracW;  // s5.8
   localparam int unsigned SfuMantW = 1 + LogFracW;  // 1.20
-  localparam int unsigned SfuExpW = 10;
+  localparam int unsigned SfuExpW = 12;
 
   // AXI
   localparam int unsigned AxiDataW = 256;
@@ -98,48 +100,117 @@ package krl_pkg;
   localparam int unsigned Fp32MagW = Fp32ExpW + Fp32FracW;
   localparam int unsigned Fp32Bias = 127;
   localparam logic [Fp32ExpW-1:0] Fp32ExpMax = '1;
-  localparam int unsigned Fp32ExpCalcW = Fp32ExpW + 4;
 
   // Exact FP32 products from two partial products
   localparam int unsigned Fp32ProdW = 2 * Fp32MantW;
   localparam int unsigned Fp32SplitW = Fp32MantW / 2;
   localparam int unsigned Fp32PartW = Fp32MantW + Fp32SplitW;
-  localparam int unsigned Fp32ExpSumW = Fp32ExpW + 1;
   localparam int unsigned Fp32ProdZerosW = $clog2(Fp32ProdW);
 
   typedef logic [Fp32W-1:0] fp32_t;
-  typedef logic signed [Fp32ExpCalcW-1:0] krl_fp_exp_t;
+
+  // Internal float (xf)
+  // The hit path computes in an FP32 significand with an 11-bit exponent (bias 1023, exponent
+  // zero is a signed zero, no denormals). Every intermediate of a screened hit stays within
+  // 2^-745 to 2^555, so no operator of the hit path flushes or saturates.
+  localparam int unsigned XfExpW = 11;
+  localparam int unsigned XfFracW = Fp32FracW;
+  localparam int unsigned XfMantW = XfFracW + 1;
+  localparam int unsigned XfMagW = XfExpW + XfFracW;
+  localparam int unsigned XfW = 1 + XfMagW;
+  localparam int unsigned XfBias = 1023;
+  localparam logic [XfExpW-1:0] XfExpMax = '1;
+  localparam int unsigned XfExpCalcW = XfExpW + 4;
+  localparam int unsigned XfExpSumW = XfExpW + 1;
+  localparam int unsigned XfRebias = XfBias - Fp32Bias;
+
+  typedef logic [XfW-1:0] xf_t;
+  typedef logic signed [XfExpCalcW-1:0] krl_fp_exp_t;
 
   localparam fp32_t Fp32One = 32'h3f80_0000;
-  localparam fp32_t Fp32Two = 32'h4000_0000;
-  localparam fp32_t Fp32MaxFinite = 32'h7f7f_ffff;
+  localparam xf_t XfOne = {1'b0, XfExpW'(XfBias), XfFracW'(0)};
+  localparam xf_t XfTwo = {1'b0, XfExpW'(XfBias + 1), XfFracW'(0)};
 
-  // Round to nearest even and pack
+  // FP32 to xf, exact
+  // Denormal inputs were flushed by screening, so exponent zero is a zero of its sign.
+  function automatic xf_t xf_from_fp32(fp32_t value);
+    logic [Fp32ExpW-1:0] exponent;
+    exponent = value[Fp32FracW+:Fp32ExpW];
+    if (exponent == '0) begin
+      return {value[Fp32W-1], {XfMagW{1'b0}}};
+    end
+    return {value[Fp32W-1], XfExpW'(exponent) + XfExpW'(XfRebias), value[Fp32FracW-1:0]};
+  endfunction
+
+  // FP32 to xf for an operand that screening has flushed
+  // A flushed zero already has a zero fraction, so only the exponent is converted. This keeps
+  // the conversion off the fraction path into the multipliers.
+  function automatic xf_t xf_from_flushed(fp32_t value);
+    logic [Fp32ExpW-1:0] exponent;
+    logic [  XfExpW-1:0] xf_exponent;
+    exponent = value[Fp32FracW+:Fp32ExpW];
+    xf_exponent = exponent == '0 ? '0 : XfExpW'(exponent) + XfExpW'(XfRebias);
+    return {value[Fp32W-1], xf_exponent, value[Fp32FracW-1:0]};
+  endfunction
+
+  // xf to FP32
+  // The significands are the same, so only the exponent can leave the range. A value at or
+  // above 2^128 becomes an infinity and one below 2^-126 a zero, both of its sign.
+  function automatic fp32_t xf_to_fp32(xf_t value);
+    krl_fp_exp_t exponent;
+    exponent = krl_fp_exp_t'(value[XfFracW+:XfExpW]) - krl_fp_exp_t'(XfRebias);
+    if (exponent >= krl_fp_exp_t'(Fp32ExpMax)) begin
+      return {value[XfW-1], Fp32ExpMax, {Fp32FracW{1'b0}}};
+    end
+    if (exponent <= 0) begin
+      return {value[XfW-1], {(Fp32W - 1) {1'b0}}};
+    end
+    return {value[XfW-1], exponent[Fp32ExpW-1:0], value[XfFracW-1:0]};
+  endfunction
+
+  // Below the FP32 normal range
+  // The status rules and the w_hit flush compare against 2^-126 whatever the internal range.
+  function automatic logic xf_below_fp32(logic [XfExpW-1:0] exponent);
+    return exponent <= XfExpW'(XfRebias);
+  endfunction
+
+  // A value below 2^-126 becomes a zero of its sign, as an FP32 rounding would flush it
+  function automatic xf_t xf_flush_fp32(xf_t value);
+    return xf_below_fp32(value[XfFracW+:XfExpW]) ? {value[XfW-1], {XfMagW{1'b0}}} : value;
+  endfunction
+
+  // Round to nearest even and pack an xf
   // The exponent is biased and belongs to the leading mantissa bit. A result whose rounded
   // exponent is zero or less is flushed to a zero of its sign, and one that reaches the maximum
-  // exponent saturates to infinity.
-  function automatic fp32_t fp32_round_pack(logic sign, krl_fp_exp_t exponent,
-                                            logic [Fp32MantW-1:0] mant, logic guard, logic sticky);
-    logic                      round_up;
-    logic        [Fp32MantW:0] mant_rounded;
-    krl_fp_exp_t               exp_rounded;
+  // exponent saturates to infinity. Neither can happen for a screened hit, and every operator
+  // asserts that they do not.
+  function automatic xf_t xf_round_pack(logic sign, krl_fp_exp_t exponent, logic [XfMantW-1:0] mant,
+                                        logic guard, logic sticky);
+    logic                    round_up;
+    logic        [XfMantW:0] mant_rounded;
+    krl_fp_exp_t             exp_rounded;
     round_up     = guard && (sticky || mant[0]);
-    mant_rounded = {1'b0, mant} + (Fp32MantW + 1)'(round_up);
-    exp_rounded  = exponent + krl_fp_exp_t'(mant_rounded[Fp32MantW]);
-    if (exp_rounded >= krl_fp_exp_t'(Fp32ExpMax)) begin
-      return {sign, Fp32ExpMax, {Fp32FracW{1'b0}}};
+    mant_rounded = {1'b0, mant} + (XfMantW + 1)'(round_up);
+    exp_rounded  = exponent + krl_fp_exp_t'(mant_rounded[XfMantW]);
+    if (exp_rounded >= krl_fp_exp_t'(XfExpMax)) begin
+      return {sign, XfExpMax, {XfFracW{1'b0}}};
     end
     if (exp_rounded <= 0) begin
-      return {sign, {(Fp32W - 1) {1'b0}}};
+      return {sign, {XfMagW{1'b0}}};
     end
-    // A carry out of the mantissa leaves its fraction bits zero.
-    return {sign, exp_rounded[Fp32ExpW-1:0], mant_rounded[Fp32FracW-1:0]};
+    return {sign, exp_rounded[XfExpW-1:0], mant_rounded[XfFracW-1:0]};
+  endfunction
+
+  // Range check of a packed operator result
+  function automatic logic xf_in_range(logic [XfMagW-1:0] magnitude, logic exact_zero);
+    return exact_zero || (magnitude[XfFracW+:XfExpW] != '0 &&
+                          magnitude[XfFracW+:XfExpW] != XfExpMax);
   endfunction
 
   // Direction scaled by a power of two
   // Every use of the ray direction is homogeneous in it, so we scale it until its largest
-  // component lies in [1, 2). Without this, d.d leaves the FP32 range for |d| below 2^-63 or
-  // above 2^64. A component more than 126 binades below the largest becomes a zero of its sign.
+  // component lies in [1, 2). Then d.d lies in [1, 12), and its log fits the narrow cone-table
+  // field. A component more than 126 binades below the largest becomes a zero of its sign.
   function automatic fp32_t [2:0] fp32_dir_scale(fp32_t [2:0] dir);
     localparam logic [Fp32ExpW-1:0] ExpOne = Fp32ExpW'(Fp32Bias);
     logic  [Fp32ExpW-1:0] exp_max;
@@ -164,6 +235,7 @@ package krl_pkg;
   endfunction
 
   typedef logic signed [LogW-1:0] krl_log_t;
+  typedef logic signed [LogDdW-1:0] krl_log_dd_t;
   typedef logic signed [LodW-1:0] krl_lod_t;
 
   typedef enum logic [StatusW-1:0] {
@@ -247,35 +319,36 @@ package krl_pkg;
   } krl_pos_in_t;
 
   // Cone table field groups, each in its own table and written when it is ready
+  // The scaled direction gives d.d in [1, 12), so its log is stored in the narrow s2.20.
   typedef struct packed {
-    fp32_t    w_hit;
-    krl_log_t log_w;
-    krl_log_t log_cd;
-    krl_log_t log_cc;
-    krl_log_t log_dd;
-    logic     w_zero;
-    logic     cd_zero;
-    logic     cc_zero;
+    fp32_t       w_hit;
+    krl_log_t    log_w;
+    krl_log_t    log_cd;
+    krl_log_t    log_cc;
+    krl_log_dd_t log_dd;
+    logic        w_zero;
+    logic        cd_zero;
+    logic        cc_zero;
   } krl_cone_base_t;
 
   // Curvature: q1 = 2 p1 - p0 - p2, q2 = 2 p2 - p0 - p1 and the scaled direction
   typedef struct packed {
-    fp32_t [2:0] q1;
-    fp32_t [2:0] q2;
+    xf_t [2:0]   q1;
+    xf_t [2:0]   q2;
     fp32_t [2:0] dir;
   } krl_cone_qdir_t;
 
   // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
   typedef struct packed {
-    fp32_t axis_b1;
-    fp32_t axis_b2;
-    fp32_t axis_b1_lo;
-    fp32_t axis_b2_lo;
+    xf_t axis_b1;
+    xf_t axis_b2;
+    xf_t axis_b1_lo;
+    xf_t axis_b2_lo;
   } krl_cone_aniso_t;
 
   localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
   localparam int unsigned ConeQdirW = $bits(krl_cone_qdir_t);
-  localparam int unsigned ConeFW = $bits(fp32_t);
+  localparam int unsigned ConeFW = $bits(xf_t);
   localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);
 
   // Per-hit state handed to the attribute phase at dispatch
@@ -414,7 +487,7 @@ package krl_pkg;
   typedef struct packed {
     logic        valid;
     krl_sfu_op_e op;
-    fp32_t       operand;
+    xf_t         operand;
   } krl_sfu_req_t;
 
   typedef struct packed {
@@ -515,24 +588,24 @@ package krl_pkg;
     return gate_lane == 0 ? sfu_op_set(KrlSfuRcp) : '0;
   endfunction
 
-  // Exact FP32 values
-  // A value is held exactly as the unevaluated sum of two FP32 numbers, and a cross-product
+  // Exact values
+  // A value is held exactly as the unevaluated sum of two xf numbers, and a cross-product
   // component p * q - r * s of two such values is the sum of every partial product.
   localparam int unsigned CrossTerms = 8;
 
   typedef struct packed {
-    fp32_t hi;
-    fp32_t lo;
-  } krl_fp_pair_t;
+    xf_t hi;
+    xf_t lo;
+  } krl_xf_pair_t;
 
   typedef struct packed {
-    fp32_t [CrossTerms-1:0] a;
-    fp32_t [CrossTerms-1:0] b;
-    logic [CrossTerms-1:0]  neg;
+    xf_t [CrossTerms-1:0]  a;
+    xf_t [CrossTerms-1:0]  b;
+    logic [CrossTerms-1:0] neg;
   } krl_cross_terms_t;
 
-  function automatic krl_cross_terms_t cross_terms(krl_fp_pair_t p, krl_fp_pair_t q,
-                                                   krl_fp_pair_t r, krl_fp_pair_t s);
+  function automatic krl_cross_terms_t cross_terms(krl_xf_pair_t p, krl_xf_pair_t q,
+                                                   krl_xf_pair_t r, krl_xf_pair_t s);
     krl_cross_terms_t terms;
     terms.a   = {p.hi, p.hi, p.lo, p.lo, r.hi, r.hi, r.lo, r.lo};
     terms.b   = {q.hi, q.lo, q.hi, q.lo, s.hi, s.lo, s.hi, s.lo};

@@ -149,13 +149,13 @@ module krl_top
   krl_cone_qdir_t                                                               qdir_wr_data;
   logic                                                                         f_wr;
   logic            [                  TagW-1:0]                                 f_wr_tag;
-  fp32_t                                                                        f_wr_data;
+  xf_t                                                                          f_wr_data;
   logic                                                                         aniso_wr;
   logic            [                  TagW-1:0]                                 aniso_wr_tag;
   krl_cone_aniso_t                                                              aniso_wr_data;
   krl_cone_base_t                                                               base_rd_data;
   krl_cone_qdir_t                                                               qdir_rd_data;
-  fp32_t                                                                        f_rd_data;
+  xf_t                                                                          f_rd_data;
   krl_cone_aniso_t                                                              aniso_rd_data;
 
   // Warp lists

@@ -22,6 +22,7 @@ module tb_krl_intake;
   localparam int IdleLatencyBound = 3;
   localparam int ResetCycles = 3;
   localparam int PosDelay = 2;
+  localparam int RandomW = 384;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
@@ -74,7 +75,7 @@ module tb_krl_intake;
     fp32_t           gamma;
     krl_cone_base_t  base;
     krl_cone_qdir_t  qdir;
-    fp32_t           f;
+    xf_t             f;
     krl_cone_aniso_t aniso;
     bit              base_written;
   } tag_model_t;
@@ -142,7 +143,7 @@ module tb_krl_intake;
   krl_cone_qdir_t                qdir_wr_data;
   logic                          f_wr;
   logic            [   TagW-1:0] f_wr_tag;
-  fp32_t                         f_wr_data;
+  xf_t                           f_wr_data;
   logic                          aniso_wr;
   logic            [   TagW-1:0] aniso_wr_tag;
   krl_cone_aniso_t               aniso_wr_data;
@@ -159,7 +160,7 @@ module tb_krl_intake;
   krl_disp_info_t                disp_info;
   krl_cone_base_t                base_rd;
   krl_cone_qdir_t                qdir_rd;
-  fp32_t                         f_rd;
+  xf_t                           f_rd;
   krl_cone_aniso_t               aniso_rd;
 
   krl_intake #(
@@ -394,6 +395,14 @@ module tb_krl_intake;
     else if (any_inf) status = KrlStErrInf;
     else if (dir_zero) status = KrlStErrZeroDir;
     else status = KrlStOk;
+  endfunction
+
+  function automatic logic [RandomW-1:0] random_bits();
+    logic [RandomW-1:0] bits;
+    for (int i = 0; i < RandomW / 32; i++) begin
+      bits[i*32+:32] = $urandom;
+    end
+    return bits;
   endfunction
 
   function automatic int draw(int low, int high);
@@ -953,14 +962,10 @@ module tb_krl_intake;
     qdir_wr_tag <= TagW'($urandom);
     f_wr_tag <= TagW'($urandom);
     aniso_wr_tag <= TagW'($urandom);
-    base_wr_data <= krl_cone_base_t'(ConeBaseW'({
-      $urandom, $urandom, $urandom, $urandom, $urandom
-    }));
-    qdir_wr_data <= krl_cone_qdir_t'(ConeQdirW'({
-      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-    }));
-    f_wr_data <= $urandom;
-    aniso_wr_data <= krl_cone_aniso_t'(ConeAnisoW'({$urandom, $urandom, $urandom, $urandom}));
+    base_wr_data <= krl_cone_base_t'(ConeBaseW'(random_bits()));
+    qdir_wr_data <= krl_cone_qdir_t'(ConeQdirW'(random_bits()));
+    f_wr_data <= ConeFW'(random_bits());
+    aniso_wr_data <= krl_cone_aniso_t'(ConeAnisoW'(random_bits()));
     for (int i = group_writes.size() - 1; i >= 0; i--) begin
       if (group_writes[i].due == cyc + 1) begin
         case (group_writes[i].group)
