@@ -8,26 +8,45 @@ class krl_ref_model;
   bit en_curvature;
   bit configured;
 
+  // Intermediates of the hit path that can leave the FP32 range
+  typedef enum int {
+    RangeCross,
+    RangeCrossSquared,
+    RangeCrossDotDir,
+    RangeAreaUv,
+    RangeWidthAtHit,
+    RangeCurvatureSum,
+    RangeCurvatureFactor,
+    RangeCurvatureProduct,
+    RangeNormalProduct,
+    RangeAxisWeight,
+    RangeAxisImage,
+    RangeEdgeLow,
+    NumRangeKinds
+  } range_kind_e;
+
   // Float64 values behind a prediction that the response fields cannot carry
   typedef struct {
-    krl_hit_req_t  req;
-    krl_lod_regs_t regs;
-    bit            gamma_exact;
-    real           gamma_value;
-    real           gamma_flipped;
-    bit            side_ambiguous;
-    real           gamma_bound;
-    bit            axis_fixed;
-    bit            axis_components;
-    real           axis_u;
-    real           axis_v;
-    bit            axis_float64_close;
-    real           axis_float64_u;
-    real           axis_float64_v;
-    bit            minor_in_range;
-    real           minor_value;
-    bit            lod_fixed;
-    bit            minor_fixed;
+    krl_hit_req_t           req;
+    krl_lod_regs_t          regs;
+    bit                     gamma_exact;
+    real                    gamma_value;
+    real                    gamma_flipped;
+    bit                     side_ambiguous;
+    real                    gamma_bound;
+    bit                     axis_fixed;
+    bit                     axis_components;
+    real                    axis_u;
+    real                    axis_v;
+    bit                     axis_float64_close;
+    real                    axis_float64_u;
+    real                    axis_float64_v;
+    bit                     minor_in_range;
+    real                    minor_value;
+    bit                     lod_fixed;
+    bit                     minor_fixed;
+    real                    w_hit_value;
+    bit [NumRangeKinds-1:0] out_of_range;
   } detail_t;
 
   typedef struct {
@@ -52,6 +71,10 @@ class krl_ref_model;
   int unsigned axis_fixed_checks;
   int unsigned lod_fixed_checks;
   int unsigned minor_fixed_checks;
+
+  // Predictions per status, and per intermediate that left the FP32 range
+  int unsigned predicted_status[16];
+  int unsigned range_hits[NumRangeKinds];
 
   // Last prediction, for the model's self-test
   real last_kappa;
@@ -125,14 +148,21 @@ class krl_ref_model;
     return real'(code_of(value)) / 256.0;
   endfunction
 
+  // Biased exponent of the largest component of d
+  static function automatic int largest_exponent(fp32_t [2:0] dir);
+    int largest;
+    largest = 0;
+    for (int axis = 0; axis < 3; axis++)
+    if (int'(dir[axis][30:23]) > largest) largest = int'(dir[axis][30:23]);
+    return largest;
+  endfunction
+
   // Components of d that survive the block's scaling of d into [1, 2). A component more than
   // 126 binades below the largest one lands below the FP32 normal range there and counts as zero.
   static function automatic bit [2:0] direction_kept(fp32_t [2:0] dir);
     bit [2:0] kept;
     int largest;
-    largest = 0;
-    for (int axis = 0; axis < 3; axis++)
-    if (int'(dir[axis][30:23]) > largest) largest = int'(dir[axis][30:23]);
+    largest = largest_exponent(dir);
     for (int axis = 0; axis < 3; axis++)
     kept[axis] = dir[axis][30:23] != 0 && int'(dir[axis][30:23]) + 126 >= largest;
     return kept;
@@ -163,38 +193,94 @@ class krl_ref_model;
     error = ((a_high * b_high - product) + a_high * b_low + a_low * b_high) + a_low * b_low;
   endfunction
 
-  // Sum of exact terms, kept as a growing expansion of non-overlapping parts. Only the final
-  // summation of the parts, smallest first, rounds, so the result is within about one ulp of
-  // the exact sum, and an exactly zero sum comes out as zero.
-  static function automatic real exact_sum(real terms[$]);
-    real parts[$], grown[$], carry, sum, error, result;
-    foreach (terms[i]) begin
-      carry = terms[i];
-      grown.delete();
-      foreach (parts[k]) begin
-        two_sum(carry, parts[k], sum, error);
-        if (error != 0.0) grown.push_back(error);
-        carry = sum;
-      end
-      grown.push_back(carry);
-      parts = grown;
-    end
-    result = 0.0;
-    foreach (parts[k]) result += parts[k];
-    return result;
+  // FP32 values are multiples of 2^-149 below 2^128, so a difference takes 279 bits, and a
+  // product of two differences, or a sum of two such products, fits in 640 bits.
+  localparam int WideW = 640;
+  localparam int UnitExponent = -149;
+  typedef logic signed [WideW-1:0] wide_t;
+
+  // FP32 value as an integer count of 2^-149, denormals flushed
+  static function automatic wide_t wide_of(logic [31:0] bits);
+    wide_t value;
+    if (bits[30:23] == 0) return '0;
+    value = '0;
+    value[23:0] = {1'b1, bits[22:0]};
+    value = value <<< (int'(bits[30:23]) - 1);
+    return bits[31] ? -value : value;
   endfunction
 
-  // (p1 - p0) x (p2 - p0) as p0 x p1 + p1 x p2 + p2 x p0, whose products are exact in float64
-  static function automatic void exact_cross(input real p[3][3], output real c[3]);
+  // value·2^unit rounded once to the given number of significant bits, nearest even, with no
+  // exponent limit. rest gets what rounding dropped, in the same unit.
+  static function automatic real wide_round(wide_t value, int unit, int precision,
+                                            output wide_t rest);
+    logic [WideW-1:0] size, kept, dropped, half;
+    int top, shift;
+    bit negative;
+    rest = '0;
+    if (value == 0) return 0.0;
+    negative = value < 0;
+    size = negative ? -value : value;
+    top = wide_exponent(value, 0);
+    shift = top >= precision ? top - precision + 1 : 0;
+    kept = size >> shift;
+    if (shift > 0) begin
+      dropped = size - (kept << shift);
+      half = '0;
+      half[shift-1] = 1'b1;
+      if (dropped > half || (dropped == half && kept[0])) kept++;
+    end
+    rest = value - (negative ? -(kept << shift) : (kept << shift));
+    return (negative ? -1.0 : 1.0) * real'(longint'(kept[53:0])) * pow2(shift + unit);
+  endfunction
+
+  // Exponent of the leading bit of a non-zero value
+  static function automatic int wide_exponent(wide_t value, int unit);
+    logic [WideW-1:0] size;
+    int top;
+    size = value < 0 ? -value : value;
+    top  = WideW - 1;
+    while (top > 0 && !size[top]) top--;
+    return top + unit;
+  endfunction
+
+  static function automatic real wide_to_real(wide_t value, int unit);
+    wide_t rest;
+    return wide_round(value, unit, 53, rest);
+  endfunction
+
+  // Exact cross product of the edges, kept to 106 bits as high and low float64 parts
+  static function automatic void exact_cross(krl_hit_req_t req, output dd_t c[3]);
+    wide_t edge1[3], edge2[3], exact, rest;
+    for (int axis = 0; axis < 3; axis++) begin
+      edge1[axis] = wide_of(req.pos[1][axis]) - wide_of(req.pos[0][axis]);
+      edge2[axis] = wide_of(req.pos[2][axis]) - wide_of(req.pos[0][axis]);
+    end
     for (int axis = 0; axis < 3; axis++) begin
       int next = (axis + 1) % 3, last = (axis + 2) % 3;
-      real terms[$];
-      for (int k = 0; k < 3; k++) begin
-        terms.push_back(p[k][next] * p[(k+1)%3][last]);
-        terms.push_back(-(p[k][last] * p[(k+1)%3][next]));
-      end
-      c[axis] = exact_sum(terms);
+      exact = edge1[next] * edge2[last] - edge1[last] * edge2[next];
+      c[axis].hi = wide_round(exact, 2 * UnitExponent, 53, rest);
+      c[axis].lo = wide_to_real(rest, 2 * UnitExponent);
     end
+  endfunction
+
+  // Exact du1·dv2 - du2·dv1, rounded once
+  static function automatic real exact_area_uv(logic [31:0] rec_words[16]);
+    wide_t du1, dv1, du2, dv2;
+    du1 = wide_of(rec_words[2]) - wide_of(rec_words[0]);
+    dv1 = wide_of(rec_words[3]) - wide_of(rec_words[1]);
+    du2 = wide_of(rec_words[4]) - wide_of(rec_words[0]);
+    dv2 = wide_of(rec_words[5]) - wide_of(rec_words[1]);
+    return wide_to_real(du1 * dv2 - du2 * dv1, 2 * UnitExponent);
+  endfunction
+
+  // The difference is split into a high part of 24 bits and the exact rest. A rest below 2^-126
+  // is lost to an FP32 low part.
+  static function automatic bit edge_low_below_fp32(logic [31:0] a, logic [31:0] b);
+    wide_t rest;
+    real   low;
+    void'(wide_round(wide_of(a) - wide_of(b), UnitExponent, 24, rest));
+    low = wide_to_real(rest, UnitExponent);
+    return low != 0.0 && magnitude(low) < pow2(-126);
   endfunction
 
   // Double-double arithmetic for the major axis, whose inputs can be badly conditioned
@@ -275,34 +361,53 @@ class krl_ref_model;
     return $sqrt(v[0] * v[0] + v[1] * v[1] + v[2] * v[2]);
   endfunction
 
-  // Rounds high + low to FP32, nearest even, with results below 2^-126 flushed to signed zero
-  static function automatic logic [31:0] round_to_fp32(real high, real low);
+  // Rounds high + low to 24 significant bits, nearest even, with no exponent limit. low must be
+  // below half an ulp of high, as the error of a float64 sum is.
+  static function automatic real round_to_xf(real high, real low);
     logic [63:0] bits;
-    logic        sign;
-    int          exponent;
-    real ulp, scaled, fraction, rest;
+    int exponent;
+    real ulp, scaled, fraction, sign;
     longint mantissa;
     bits = $realtobits(high);
-    sign = bits[63];
-    if (high == 0.0) return {sign, 31'h0};
-    if (sign) begin
-      high = -high;
-      low  = -low;
-    end
+
+    // Below 2^-990 a value is only told apart from the FP32 range, so it is kept as it is.
+    if (high == 0.0 || bits[62:52] < 11'd33) return high;
+    sign = bits[63] ? -1.0 : 1.0;
+    high = magnitude(high);
+    low = sign * low;
     exponent = int'(bits[62:52]) - 1023;
     ulp = pow2(exponent - 23);
     scaled = high / ulp;
     mantissa = longint'($rtoi(scaled));
     fraction = scaled - real'(mantissa);
-    rest = fraction + low / ulp;
-    if (rest > 0.5 || (rest == 0.5 && mantissa[0])) mantissa++;
-    if (mantissa == 64'sd16777216) begin
-      mantissa = 64'sd8388608;
-      exponent++;
-    end
-    if (exponent > 127) return {sign, 8'hff, 23'h0};
-    if (exponent < -126) return {sign, 31'h0};
-    return {sign, 8'(exponent + 127), mantissa[22:0]};
+
+    // The fraction has 29 bits, so low can only break a tie.
+    if (fraction > 0.5 || (fraction == 0.5 && (low > 0.0 || (low == 0.0 && mantissa[0]))))
+      mantissa++;
+    return sign * real'(mantissa) * ulp;
+  endfunction
+
+  static function automatic real signed_zero(real value);
+    logic [63:0] bits;
+    bits = $realtobits(value);
+    return $bitstoreal({bits[63], 63'h0});
+  endfunction
+
+  // A value of 24 significant bits in FP32: infinity at 2^128 and above, and a zero of the same
+  // sign below 2^-126
+  static function automatic logic [31:0] fp32_of(real value);
+    logic [63:0] bits;
+    int exponent;
+    bits = $realtobits(value);
+    exponent = int'(bits[62:52]) - 1023;
+    if (value == 0.0 || exponent < -126) return {bits[63], 31'h0};
+    if (exponent > 127) return {bits[63], 8'hff, 23'h0};
+    return {bits[63], 8'(exponent + 127), bits[51:29]};
+  endfunction
+
+  // Rounds high + low to FP32, nearest even, with results below 2^-126 flushed to signed zero
+  static function automatic logic [31:0] round_to_fp32(real high, real low);
+    return fp32_of(round_to_xf(high, low));
   endfunction
 
   // Clamp of an s5.8 code by the register pair, LOD_MAX winning
@@ -348,7 +453,8 @@ class krl_ref_model;
     bit [2:0] kept;
     bit any_nan, any_inf, record_bad, direction_zero;
     real w, gamma, t, w_hit, w_hit_error;
-    real d[3], e1[3], e2[3], c[3], uv[6], positions[3][3];
+    real d[3], e1[3], e2[3], c[3], uv[6], w_hit_rounded, w_hit_flushed;
+    dd_t face[3];
     real cc, cd, dd, area_uv, width_height;
     real nd, nd_raw, x, x_minor, n_dot_d;
     bit in_range_geometry;
@@ -418,53 +524,47 @@ class krl_ref_model;
     if (status_is_error(rsp.status)) begin
       rsp.lod = regs.lod_max;
       rsp.lod_minor = regs.lod_max;
+      predicted_status[rsp.status]++;
       return rsp;
     end
 
-    // World and UV cross products, each within about one ulp of its exact value
-    // The edges kept for the curvature term are exact in float64 when the two coordinates'
-    // exponents differ by 29 or less. Beyond that a difference is rounded once, to a relative
-    // error of 2^-53.
+    // Cross products formed exactly and rounded once. The edges kept for the curvature term are
+    // float64 differences, rounded once.
     for (int axis = 0; axis < 3; axis++) begin
       e1[axis] = to_real(req.pos[1][axis]) - to_real(req.pos[0][axis]);
       e2[axis] = to_real(req.pos[2][axis]) - to_real(req.pos[0][axis]);
     end
-    for (int vertex = 0; vertex < 3; vertex++)
-    for (int axis = 0; axis < 3; axis++) positions[vertex][axis] = to_real(req.pos[vertex][axis]);
-    exact_cross(positions, c);
+    exact_cross(req, face);
+    for (int axis = 0; axis < 3; axis++) c[axis] = face[axis].hi;
     cc = c[0] * c[0] + c[1] * c[1] + c[2] * c[2];
     cd = c[0] * d[0] + c[1] * d[1] + c[2] * d[2];
     dd = d[0] * d[0] + d[1] * d[1] + d[2] * d[2];
-    area_uv = exact_sum(
-        '{
-            uv[0] * uv[3],
-            -(uv[1] * uv[2]),
-            uv[2] * uv[5],
-            -(uv[3] * uv[4]),
-            uv[4] * uv[1],
-            -(uv[5] * uv[0])
-        }
-    );
+    area_uv = exact_area_uv(rec_words);
     width_height = (real'(desc_words[0][15:0]) + 1.0) * (real'(desc_words[0][31:16]) + 1.0);
 
-    // Cone at the hit, also the outgoing width
+    // Cone at the hit, rounded to 24 bits with no exponent limit and flushed below 2^-126. The
+    // outgoing width is that value in FP32, so it can be infinite.
     two_sum(w, gamma * t, w_hit, w_hit_error);
-    w_hit_bits = round_to_fp32(w_hit, w_hit_error);
+    w_hit_rounded = round_to_xf(w_hit, w_hit_error);
+    w_hit_flushed = magnitude(w_hit_rounded) < pow2(-126) ? signed_zero(w_hit_rounded) :
+        w_hit_rounded;
+    w_hit_bits = fp32_of(w_hit_flushed);
     if (w_hit == 0.0 && w_hit_error == 0.0) w_hit_bits = 32'h0;
     detail = last_detail;
+    detail.w_hit_value = w_hit;
     if (req.secondary) begin
       rsp.w_out = w_hit_bits;
-      rsp.gamma_out = outgoing_gamma(req, rec_words, e1, e2, d, w_hit_bits, detail);
+      rsp.gamma_out = outgoing_gamma(req, rec_words, e1, e2, d, w_hit_flushed, detail);
     end
 
     low_code = code_of(regs.lod_min) < code_of(regs.lod_max) ? code_of(regs.lod_min) :
         code_of(regs.lod_max);
 
-    // Both areas are formed in FP32, so one below the normal range reads as zero.
-    if (cc < pow2(-126)) begin
+    // Both areas are rounded to 24 bits, and one below 2^-126 counts as zero.
+    if (magnitude(round_to_xf(cc, 0.0)) < pow2(-126)) begin
       rsp.status = KrlStWorldDegen;
       rsp.lod = regs.lod_max;
-    end else if (magnitude(area_uv) < pow2(-126)) begin
+    end else if (magnitude(round_to_xf(area_uv, 0.0)) < pow2(-126)) begin
       rsp.status = KrlStUvDegen;
       rsp.lod = krl_lod_t'(low_code);
     end else if (w_hit_bits[30:0] == 0) begin
@@ -525,16 +625,132 @@ class krl_ref_model;
       last_axis[1] = detail.axis_v;
     end
 
+    detail.out_of_range = beyond_fp32(scaled_req, rec_words, e1, e2, c, cc, cd, area_uv,
+                                      w_hit_rounded, w_hit_flushed, rsp.status);
+    for (int kind = 0; kind < NumRangeKinds; kind++) range_hits[kind] += detail.out_of_range[kind];
+    predicted_status[rsp.status]++;
     last_detail = detail;
     return rsp;
   endfunction
 
+  // A value leaves the FP32 range when, rounded to 24 bits, it is not zero and lies below 2^-126
+  // or at or above 2^128.
+  static function automatic bit outside_fp32(real value);
+    real rounded;
+    rounded = magnitude(round_to_xf(value, 0.0));
+    return rounded != 0.0 && (rounded < pow2(-126) || rounded >= pow2(128));
+  endfunction
+
+  // Intermediates of this hit that leave the FP32 range, among those the build computes. cd,
+  // B1, B2 and the image are taken with d scaled as the block scales it.
+  function automatic bit [NumRangeKinds-1:0] beyond_fp32(
+      krl_hit_req_t req, logic [31:0] rec_words[16], real e1[3], real e2[3], real c[3], real cc,
+      real cd, real area_uv, real w_hit, real w_hit_flushed, krl_status_e status);
+    bit [NumRangeKinds-1:0] kinds;
+    real uv[6], denominator, factor, weights[2], image[2];
+    kinds = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      kinds[RangeCross] |= outside_fp32(c[axis]);
+      kinds[RangeEdgeLow] |= edge_low_below_fp32(
+          req.pos[1][axis], req.pos[0][axis]
+      ) || edge_low_below_fp32(
+          req.pos[2][axis], req.pos[0][axis]
+      );
+    end
+    for (int k = 2; k < 6; k++)
+    kinds[RangeEdgeLow] |= edge_low_below_fp32(rec_words[k], rec_words[k%2]);
+    kinds[RangeCrossSquared] = outside_fp32(cc);
+    kinds[RangeCrossDotDir] = outside_fp32(cd * pow2(127 - largest_exponent(req.dir)));
+    kinds[RangeAreaUv] = outside_fp32(area_uv);
+    kinds[RangeWidthAtHit] = outside_fp32(w_hit);
+
+    // D/2 and its reciprocal, 2·w_hit/D and its products with q1 and q2
+    if (en_curvature && req.secondary) begin
+      denominator = 0.0;
+      for (int axis = 0; axis < 3; axis++)
+      denominator += e1[axis] * e1[axis] + e2[axis] * e2[axis] +
+          (e2[axis] - e1[axis]) * (e2[axis] - e1[axis]);
+      if (denominator != 0.0)
+        kinds[RangeCurvatureSum] = outside_fp32(
+            denominator / 2.0
+        ) || outside_fp32(
+            2.0 / denominator
+        );
+      if (denominator != 0.0 && w_hit_flushed != 0.0) begin
+        factor = 2.0 * w_hit_flushed / denominator;
+        kinds[RangeCurvatureFactor] = outside_fp32(factor);
+        for (int axis = 0; axis < 3; axis++) begin
+          real scaled_q[2];
+          scaled_q[0] = factor * (2.0 * e1[axis] - e2[axis]);
+          scaled_q[1] = factor * (2.0 * e2[axis] - e1[axis]);
+          foreach (scaled_q[j]) begin
+            kinds[RangeCurvatureProduct] |= outside_fp32(scaled_q[j]);
+            for (int k = 0; k < 3; k++)
+            kinds[RangeNormalProduct] |= outside_fp32(
+                real'(integer_normal(rec_words[6+k], axis)) * scaled_q[j]
+            );
+          end
+        end
+      end
+    end
+
+    if (en_aniso && status == KrlStOk) begin
+      for (int i = 0; i < 6; i++) uv[i] = to_real(rec_words[i]);
+      axis_weights(req, uv, weights, image);
+      kinds[RangeAxisWeight] = outside_fp32(weights[0]) || outside_fp32(weights[1]);
+      kinds[RangeAxisImage]  = outside_fp32(image[0]) || outside_fp32(image[1]);
+    end
+    return kinds;
+  endfunction
+
+  // One component of an octahedral normal before normalization, in units of 1/32767
+  static function automatic int integer_normal(logic [31:0] word, int axis);
+    int x, y, z;
+    x = int'($signed(word[15:0]));
+    y = int'($signed(word[31:16]));
+    if (x < -32767) x = -32767;
+    if (y < -32767) y = -32767;
+    z = 32767 - (x < 0 ? -x : x) - (y < 0 ? -y : y);
+    if (z < 0) begin
+      int folded_x = (32767 - (y < 0 ? -y : y)) * (x >= 0 ? 1 : -1);
+      y = (32767 - (x < 0 ? -x : x)) * (y >= 0 ? 1 : -1);
+      x = folded_x;
+    end
+    return axis == 0 ? x : axis == 1 ? y : z;
+  endfunction
+
+  static function automatic string range_kind_name(int kind);
+    string names[NumRangeKinds] = '{
+        "c",
+        "cc",
+        "cd",
+        "A_uv",
+        "w_hit",
+        "D",
+        "F",
+        "F*q",
+        "m*F*q",
+        "B",
+        "image",
+        "edge lo"
+    };
+    return names[kind];
+  endfunction
+
+  // Names of the kinds set in a report, separated by spaces
+  static function automatic string range_kind_list(bit [NumRangeKinds-1:0] kinds);
+    string list = "";
+    for (int kind = 0; kind < NumRangeKinds; kind++)
+    if (kinds[kind]) list = {list, list == "" ? "" : " ", range_kind_name(kind)};
+    return list;
+  endfunction
+
   // γ + 2·κ·w_hit, with the tolerance it is checked to
   function automatic logic [31:0] outgoing_gamma(krl_hit_req_t req, logic [31:0] rec_words[16],
-                                                 real e1[3], real e2[3], real d[3],
-                                                 logic [31:0] w_hit_bits, inout detail_t detail);
+                                                 real e1[3], real e2[3], real d[3], real w_hit,
+                                                 inout detail_t detail);
     real normal[3][3], delta1[3], delta2[3], q1[3], q2[3], side_sum[3];
-    real numerator, denominator, kappa0, kappa, spread, side, gamma, w_hit;
+    real numerator, denominator, kappa0, kappa, spread, side, gamma;
 
     detail.gamma_exact = 1'b1;
     last_kappa = 0.0;
@@ -566,7 +782,6 @@ class krl_ref_model;
       return flush(req.gamma);
 
     gamma = to_real(req.gamma);
-    w_hit = to_real(w_hit_bits);
     spread = (norm3(delta1) * norm3(q1) + norm3(delta2) * norm3(q2)) / denominator;
     detail.gamma_exact = 1'b0;
     detail.gamma_value = gamma + 2.0 * kappa * w_hit;
@@ -580,17 +795,13 @@ class krl_ref_model;
     return round_to_fp32(detail.gamma_value, 0.0);
   endfunction
 
-  // The interface's axis formula in plain float64, with d scaled by a power of two so that its
-  // largest component lies in [1, 2). Components are left at zero when the image is zero or
-  // leaves the float64 range.
-  static function automatic bit axis_float64(krl_hit_req_t req, real uv[6], output real axis_u,
-                                             output real axis_v);
-    real e1[3], e2[3], d[3];
-    real de1, de2, e11, e22, e12, b1, b2, image_u, image_v, scale, length;
+  // B1, B2 and the image of d projected in plain float64, with d scaled by a power of two so
+  // that its largest component lies in [1, 2)
+  static function automatic void axis_weights(krl_hit_req_t req, real uv[6], output real weights[2],
+                                              output real image[2]);
+    real e1[3], e2[3], d[3], de1, de2, e11, e22, e12;
     int largest;
-    largest = 0;
-    for (int axis = 0; axis < 3; axis++)
-    if (int'(req.dir[axis][30:23]) > largest) largest = int'(req.dir[axis][30:23]);
+    largest = largest_exponent(req.dir);
     for (int axis = 0; axis < 3; axis++) begin
       e1[axis] = to_real(req.pos[1][axis]) - to_real(req.pos[0][axis]);
       e2[axis] = to_real(req.pos[2][axis]) - to_real(req.pos[0][axis]);
@@ -601,17 +812,25 @@ class krl_ref_model;
     e11 = e1[0] * e1[0] + e1[1] * e1[1] + e1[2] * e1[2];
     e22 = e2[0] * e2[0] + e2[1] * e2[1] + e2[2] * e2[2];
     e12 = e1[0] * e2[0] + e1[1] * e2[1] + e1[2] * e2[2];
-    b1 = de1 * e22 - de2 * e12;
-    b2 = de2 * e11 - de1 * e12;
-    image_u = (uv[2] - uv[0]) * b1 + (uv[4] - uv[0]) * b2;
-    image_v = (uv[3] - uv[1]) * b1 + (uv[5] - uv[1]) * b2;
+    weights[0] = de1 * e22 - de2 * e12;
+    weights[1] = de2 * e11 - de1 * e12;
+    image[0] = (uv[2] - uv[0]) * weights[0] + (uv[4] - uv[0]) * weights[1];
+    image[1] = (uv[3] - uv[1]) * weights[0] + (uv[5] - uv[1]) * weights[1];
+  endfunction
+
+  // The interface's axis formula in plain float64. Components are left at zero when the image is
+  // zero or leaves the float64 range.
+  static function automatic bit axis_float64(krl_hit_req_t req, real uv[6], output real axis_u,
+                                             output real axis_v);
+    real weights[2], image[2], scale, length;
+    axis_weights(req, uv, weights, image);
     axis_u = 0.0;
     axis_v = 0.0;
-    scale = magnitude(image_u) > magnitude(image_v) ? magnitude(image_u) : magnitude(image_v);
+    scale  = magnitude(image[0]) > magnitude(image[1]) ? magnitude(image[0]) : magnitude(image[1]);
     if (!(scale > 0.0) || scale > $bitstoreal(64'h7fef_ffff_ffff_ffff)) return 1'b0;
-    length = $sqrt((image_u / scale) ** 2 + (image_v / scale) ** 2);
-    axis_u = image_u / scale / length;
-    axis_v = image_v / scale / length;
+    length = $sqrt((image[0] / scale) ** 2 + (image[1] / scale) ** 2);
+    axis_u = image[0] / scale / length;
+    axis_v = image[1] / scale / length;
     return 1'b1;
   endfunction
 
@@ -620,14 +839,17 @@ class krl_ref_model;
   function automatic void major_axis(krl_hit_req_t req, real uv[6], inout detail_t detail);
     dd_t edge1[3], edge2[3], face[3], dir[3], perpendicular[3], gradient_u[3], gradient_v[3];
     dd_t du1, dv1, du2, dv2, image_u, image_v;
-    real perpendicular_norm, face_norm, dir_norm, scale, length;
+    real perpendicular_norm, face_norm, dir_norm, scale, length, dir_scale;
 
+    // d is scaled by a power of two to keep the low parts of the products above the float64
+    // normal range.
+    dir_scale = pow2(127 - largest_exponent(req.dir));
     for (int axis = 0; axis < 3; axis++) begin
       edge1[axis] = dd_difference(to_real(req.pos[1][axis]), to_real(req.pos[0][axis]));
       edge2[axis] = dd_difference(to_real(req.pos[2][axis]), to_real(req.pos[0][axis]));
-      dir[axis]   = dd_of(to_real(req.dir[axis]));
+      dir[axis]   = dd_of(to_real(req.dir[axis]) * dir_scale);
     end
-    dd_cross(edge1, edge2, face);
+    exact_cross(req, face);
     dd_cross(face, dir, perpendicular);
     du1 = dd_difference(uv[2], uv[0]);
     dv1 = dd_difference(uv[3], uv[1]);
@@ -644,8 +866,7 @@ class krl_ref_model;
                                perpendicular[1].hi * perpendicular[1].hi +
                                perpendicular[2].hi * perpendicular[2].hi);
     face_norm = $sqrt(face[0].hi * face[0].hi + face[1].hi * face[1].hi + face[2].hi * face[2].hi);
-    dir_norm =
-        $sqrt(to_real(req.dir[0]) ** 2 + to_real(req.dir[1]) ** 2 + to_real(req.dir[2]) ** 2);
+    dir_norm = $sqrt(dir[0].hi * dir[0].hi + dir[1].hi * dir[1].hi + dir[2].hi * dir[2].hi);
 
     if (image_u.hi == 0.0 && image_v.hi == 0.0) begin
       detail.axis_fixed = 1'b1;
@@ -666,6 +887,20 @@ class krl_ref_model;
         magnitude(detail.axis_float64_v - detail.axis_v) <= pow2(-12);
     detail.axis_components = perpendicular_norm >= pow2(-10) * face_norm * dir_norm &&
         detail.axis_float64_close;
+  endfunction
+
+  // An FP32 rounding of some value within bound of value overflows to the infinity of this sign
+  static function automatic bit overflow_reached(logic negative, real value, real bound);
+    real threshold;
+    threshold = pow2(128) - pow2(103);
+    return negative ? bound - value >= threshold : value + bound >= threshold;
+  endfunction
+
+  // Within one FP32 ulp of the rounded width. A width past 2^128 has no neighbour within an ulp
+  // but infinity.
+  static function automatic bit w_out_close(logic [31:0] expected, logic [31:0] seen, real w_hit);
+    if (is_inf(expected) && magnitude(w_hit) >= pow2(128)) return seen == expected;
+    return fp32_close(expected, seen);
   endfunction
 
   // FP32 position on a number line without denormals, zero at the origin
@@ -698,12 +933,17 @@ class krl_ref_model;
       gamma_seen = to_real(seen.gamma_out);
       error = magnitude(gamma_seen - detail.gamma_value);
       flipped_error = magnitude(gamma_seen - detail.gamma_flipped);
+      if (is_inf(seen.gamma_out)) begin
+        error = overflow_reached(seen.gamma_out[31], detail.gamma_value, detail.gamma_bound) ? 0.0 :
+            error;
+        flipped_error = overflow_reached(seen.gamma_out[31], detail.gamma_flipped,
+                                         detail.gamma_bound) ? 0.0 : flipped_error;
+      end
       if (is_nan(
               seen.gamma_out
-          ) || is_inf(
-              seen.gamma_out
-          ) || !(error <= detail.gamma_bound ||
-                 (detail.side_ambiguous && flipped_error <= detail.gamma_bound)))
+          ) || (seen.gamma_out[30:23] == 0 && seen.gamma_out[22:0] != 0) ||
+              !(error <= detail.gamma_bound ||
+                (detail.side_ambiguous && flipped_error <= detail.gamma_bound)))
         return $sformatf(
             "gamma_out 0x%h (%g), expected %g within %g",
             seen.gamma_out,
@@ -847,7 +1087,7 @@ class krl_ref_model;
       );
     end
 
-    if (!fp32_close(expected.w_out, seen.w_out))
+    if (!w_out_close(expected.w_out, seen.w_out, detail.w_hit_value))
       return $sformatf("w_out 0x%h, expected 0x%h within 1 ulp", seen.w_out, expected.w_out);
 
     // Bit-exact axis and γ_out unless the prediction says otherwise
@@ -884,6 +1124,14 @@ class krl_ref_model;
              axis_float64_far);
     $display("model: lod %0d and lod_minor %0d checked for their exact code", lod_fixed_checks,
              minor_fixed_checks);
+    $display("model: predicted hits with an intermediate beyond the FP32 range:%s", range_counts());
+  endfunction
+
+  function automatic string range_counts();
+    string counts = "";
+    for (int kind = 0; kind < NumRangeKinds; kind++)
+    counts = {counts, $sformatf(" %s %0d", range_kind_name(kind), range_hits[kind])};
+    return counts;
   endfunction
 
 endclass

@@ -716,6 +716,285 @@ module krl_ref_model_tb;
     full.report_checks();
   endtask
 
+  // Rounding of wide integers and of float64 pairs, with no exponent limit
+  task automatic test_wide_rounding();
+    krl_ref_model::wide_t value, rest;
+    real rounded;
+    value   = (krl_ref_model::wide_t'(1) <<< 53) + 1;
+    rounded = krl_ref_model::wide_round(value, 0, 53, rest);
+    check(rounded == pow2(53) && rest == 1, "wide 2^53 + 1 ties to even");
+    rounded = krl_ref_model::wide_round(value + 2, 0, 53, rest);
+    check(rounded == pow2(53) + 4.0 && rest == -1, "wide 2^53 + 3 rounds up");
+    value   = (krl_ref_model::wide_t'(1) <<< 24) + 3;
+    rounded = krl_ref_model::wide_round(-value, 0, 24, rest);
+    check(rounded == -(pow2(24) + 4.0) && rest == 1, "wide -(2^24 + 3) to 24 bits");
+    value   = (krl_ref_model::wide_t'(1) <<< 600) + (krl_ref_model::wide_t'(1) <<< 547) + 1;
+    rounded = krl_ref_model::wide_round(value, -298, 53, rest);
+    check(rounded == pow2(302) + pow2(250), "wide 2^600 + 2^547 + 1, just above a tie");
+    check(krl_ref_model::wide_to_real(krl_ref_model::wide_of(krl_cases::f32(-pow2(-126))), 0
+          ) == -pow2(23), "smallest FP32 normal in steps of 2^-149");
+    check(krl_ref_model::wide_to_real(krl_ref_model::wide_of(32'h7f7f_ffff), -149) == pow2(128
+          ) - pow2(104), "largest FP32 value");
+
+    check(krl_ref_model::round_to_xf(pow2(200) + pow2(176), 0.0) == pow2(200),
+          "xf 2^200 tie to even");
+    check(krl_ref_model::round_to_xf(pow2(200) + pow2(176), pow2(120)) == pow2(200) + pow2(177),
+          "xf 2^200 above the tie by the low part");
+    check(krl_ref_model::round_to_xf(-pow2(-700) * (1.0 + pow2(-23)), 0.0) == -pow2(-700
+          ) * (1.0 + pow2(-23)), "xf at 2^-700 exact");
+    check(krl_ref_model::round_to_fp32(pow2(128) - pow2(103), 0.0) == 32'h7f80_0000,
+          "FP32 overflow at the threshold");
+    check(krl_ref_model::round_to_fp32(pow2(128) - pow2(103), -pow2(60)) == 32'h7f7f_ffff,
+          "FP32 just below the overflow threshold");
+    check(krl_ref_model::round_to_fp32(-pow2(-127), 0.0) == 32'h8000_0000, "FP32 flush, negative");
+
+    check(krl_ref_model::outside_fp32(pow2(128)) && !krl_ref_model::outside_fp32(
+          pow2(128) - pow2(104)) && krl_ref_model::outside_fp32(pow2(128) - pow2(103)),
+          "range edge at 2^128");
+    check(!krl_ref_model::outside_fp32(pow2(-126)) && !krl_ref_model::outside_fp32(
+          pow2(-126) - pow2(-160)) && krl_ref_model::outside_fp32(-pow2(-127)
+          ) && !krl_ref_model::outside_fp32(0.0), "range edge at 2^-126");
+  endtask
+
+  // A hit on a right triangle with legs a and b in the xy plane, seen along -z, with UV legs
+  // s and r and a 1 x 1 texture
+  function automatic void flat_hit(real p0x, real a, real b, real s, real r, real w, real gamma,
+                                   real t, output krl_hit_req_t req,
+                                   output logic [31:0] rec_words[16],
+                                   output logic [31:0] desc_words[8]);
+    blank(req, rec_words, desc_words);
+    krl_cases::set_vertex(req, 0, p0x, 0.0, 0.0);
+    krl_cases::set_vertex(req, 1, p0x + a, 0.0, 0.0);
+    krl_cases::set_vertex(req, 2, p0x, b, 0.0);
+    krl_cases::set_dir(req, 0.0, 0.0, -1.0);
+    krl_cases::set_cone(req, w, gamma, t);
+    krl_cases::set_uv(rec_words, 0.0, 0.0, s, 0.0, 0.0, r);
+  endfunction
+
+  function automatic krl_hit_rsp_t words_response(krl_ref_model target, string text);
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    logic [31:0] words[24];
+    int count;
+    count = $sscanf(
+        text,
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        words[0],
+        words[1],
+        words[2],
+        words[3],
+        words[4],
+        words[5],
+        words[6],
+        words[7],
+        words[8],
+        words[9],
+        words[10],
+        words[11],
+        words[12],
+        words[13],
+        words[14],
+        words[15],
+        words[16],
+        words[17],
+        words[18],
+        words[19],
+        words[20],
+        words[21],
+        words[22],
+        words[23]
+    );
+    if (count != 24) $fatal(1, "%0d words in a case", count);
+    blank(req, rec_words, desc_words);
+    for (int k = 0; k < 9; k++) req.pos[k/3][k%3] = words[k];
+    for (int k = 0; k < 3; k++) req.dir[k] = words[9+k];
+    req.w = words[12];
+    req.gamma = words[13];
+    req.t = words[14];
+    for (int k = 0; k < 9; k++) rec_words[k] = words[15+k];
+    desc_words[0] = {16'd63, 16'd63};
+    return target.predict(req, rec_words, desc_words, 0, 0, default_regs());
+  endfunction
+
+  function automatic bit reported(krl_ref_model target, krl_ref_model::range_kind_e kind);
+    return target.last_detail.out_of_range[kind];
+  endfunction
+
+  // Exact cross products, widths past FP32 and the report of intermediates beyond its range
+  task automatic test_range();
+    krl_hit_req_t req;
+    logic [31:0] rec_words[16];
+    logic [31:0] desc_words[8];
+    krl_hit_rsp_t rsp, seen;
+    krl_ref_model::detail_t detail;
+    real threshold;
+
+    // c = (0, 0, -2^-30) from coordinates 2^-110 to 2^81, so cc = 2^-60 and λ = 15
+    blank(req, rec_words, desc_words);
+    krl_cases::set_vertex(req, 0, pow2(-110), 0.0, 0.0);
+    krl_cases::set_vertex(req, 1, pow2(80), pow2(80), 0.0);
+    krl_cases::set_vertex(req, 2, pow2(81), pow2(81), 0.0);
+    krl_cases::set_dir(req, 0.0, 0.0, -1.0);
+    krl_cases::set_cone(req, 1.0, 0.0, 1.0);
+    krl_cases::set_uv(rec_words, 0.0, 0.0, 1.0, 0.0, 0.0, 1.0);
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.status == KrlStOk && near(full.last_lod_exact, 15.0, 1.0e-9), $sformatf(
+          "window cancel case: status 0x%h, lod %.9f", rsp.status, full.last_lod_exact));
+
+    // e1x = 2^-103 + 2^-149 has a low part below 2^-126, and c_z = 2^-49 - 2^-126 - 2^-149
+    blank(req, rec_words, desc_words);
+    krl_cases::set_vertex(req, 0, -(pow2(-126) + pow2(-149)), 0.0, 0.0);
+    krl_cases::set_vertex(req, 1, pow2(-103) - pow2(-126), 1.0, 0.0);
+    krl_cases::set_vertex(req, 2, 0.125, pow2(100), 0.0);
+    krl_cases::set_dir(req, 0.0, 0.0, -1.0);
+    krl_cases::set_cone(req, 1.0, 0.0, 1.0);
+    krl_cases::set_uv(rec_words, 0.0, 0.0, 1.0, 0.0, 0.0, 1.0);
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.status == KrlStOk && near(full.last_lod_exact, 24.5, 1.0e-9) && reported(
+          full, krl_ref_model::RangeEdgeLow) && !reported(full, krl_ref_model::RangeCross),
+          $sformatf(
+          "low part below FP32: status 0x%h, lod %.9f, beyond %s",
+          rsp.status,
+          full.last_lod_exact,
+          krl_ref_model::range_kind_list(
+              full.last_detail.out_of_range
+          )
+          ));
+
+    // A_uv = 1 exactly, after products of 2^100 cancel. In float64, u1 - u0 rounds to -2^100.
+    flat_hit(0.0, 1.0, 1.0, 1.0, 1.0, 1.0, 0.0, 1.0, req, rec_words, desc_words);
+    krl_cases::set_uv(rec_words, pow2(100), 0.0, 1.0, 1.0, 0.0, 1.0);
+    rsp = model.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.status == KrlStOk && near(model.last_lod_exact, 0.0, 1.0e-9), $sformatf(
+          "A_uv after cancellation: status 0x%h, lod %.9f", rsp.status, model.last_lod_exact));
+
+    // w_hit = 2^200 + 1 and cc = 2^504: w_out is infinite, λ = 200 - 126 - 60 = 14
+    flat_hit(0.0, pow2(126), pow2(126), pow2(-60), pow2(-60), 1.0, pow2(100), pow2(100), req,
+             rec_words, desc_words);
+    krl_cases::set_normals(rec_words, krl_cases::oct_encode(0.0, 0.0, 1.0), krl_cases::oct_encode(
+                           0.5, 0.0, 1.0), krl_cases::oct_encode(0.0, 0.5, 1.0));
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.status == KrlStOk && rsp.w_out == 32'h7f80_0000 && near(
+          full.last_lod_exact, 14.0, 1.0e-9), $sformatf(
+          "w_hit beyond FP32: status 0x%h, w_out 0x%h, lod %.9f",
+          rsp.status,
+          rsp.w_out,
+          full.last_lod_exact
+          ));
+    check(
+        full.last_detail.gamma_value == full.last_detail.gamma_value && !full.last_detail.gamma_exact
+          && rsp.gamma_out[30:23] != 8'hff && rsp.gamma_out[30:0] != 0,
+        $sformatf(
+        "w_hit beyond FP32: gamma_out 0x%h, value %g", rsp.gamma_out, full.last_detail.gamma_value
+        ));
+    check(reported(full, krl_ref_model::RangeWidthAtHit) && reported(full, krl_ref_model::RangeCross
+          ) && reported(full, krl_ref_model::RangeCrossSquared), "w_hit beyond FP32: report");
+    seen = rsp;
+    seen.w_out = 32'h7f7f_ffff;
+    check(full.compare(rsp, seen) != "", "largest finite w_out accepted for 2^200");
+    krl_cases::set_normals(rec_words, 32'h1234_5678, 32'h1234_5678, 32'h1234_5678);
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.gamma_out == req.gamma, "w_hit beyond FP32: equal normals pass γ");
+
+    // Legs of 2^-30 and w_hit = 2^110 take γ + 2κ·w_hit past FP32.
+    flat_hit(0.0, pow2(-30), pow2(-30), pow2(-60), pow2(-60), pow2(110), 0.0, 1.0, req, rec_words,
+             desc_words);
+    krl_cases::set_dir(req, 0.25, 0.5, -1.0);
+    krl_cases::set_normals(rec_words, krl_cases::oct_encode(0.0, 0.0, 1.0), krl_cases::oct_encode(
+                           0.5, 0.0, 1.0), krl_cases::oct_encode(0.0, 0.5, 1.0));
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.gamma_out[30:0] == 31'h7f80_0000 && reported(full, krl_ref_model::RangeCurvatureFactor
+          ), $sformatf(
+          "gamma_out overflow: 0x%h, value %g", rsp.gamma_out, full.last_detail.gamma_value));
+    check(full.compare(rsp, rsp) == "", "gamma_out infinity against itself");
+    seen = rsp;
+    seen.gamma_out = {rsp.gamma_out[31], 31'h7f7f_ffff};
+    check(full.compare(rsp, seen) != "", "largest finite gamma_out accepted for an overflow");
+    seen.gamma_out = {!rsp.gamma_out[31], 31'h7f80_0000};
+    check(full.compare(rsp, seen) != "", "gamma_out infinity of the other sign accepted");
+
+    // Infinity is accepted exactly when the value plus its bound reaches the threshold.
+    threshold = pow2(128) - pow2(103);
+    detail = full.last_detail;
+    detail.side_ambiguous = 1'b0;
+    detail.gamma_value = threshold - pow2(101);
+    detail.gamma_bound = pow2(102);
+    rsp.gamma_out = krl_ref_model::round_to_fp32(detail.gamma_value, 0.0);
+    seen = rsp;
+    check(rsp.gamma_out == 32'h7f7f_ffff && full.compare_hit(detail, rsp, seen) == "",
+          "largest finite gamma_out");
+    seen.gamma_out = 32'h7f80_0000;
+    check(full.compare_hit(detail, rsp, seen) == "", "infinity within the bound rejected");
+    detail.gamma_bound = pow2(100);
+    check(full.compare_hit(detail, rsp, seen) != "", "infinity beyond the bound accepted");
+    detail.gamma_value = -detail.gamma_value;
+    detail.gamma_bound = pow2(102);
+    rsp.gamma_out = krl_ref_model::round_to_fp32(detail.gamma_value, 0.0);
+    seen.gamma_out = 32'hff80_0000;
+    check(full.compare_hit(detail, rsp, seen) == "", "negative infinity within the bound rejected");
+    seen.gamma_out = 32'h7f80_0000;
+    check(full.compare_hit(detail, rsp, seen) != "", "positive infinity for a negative value");
+
+    // Legs of 2^100 and w_hit = 2^-100 leave a term far below FP32, so γ = 0 gives a zero.
+    flat_hit(0.0, pow2(100), pow2(100), 1.0, 1.0, pow2(-100), 0.0, 1.0, req, rec_words, desc_words);
+    krl_cases::set_dir(req, 0.25, 0.5, -1.0);
+    krl_cases::set_normals(rec_words, krl_cases::oct_encode(0.0, 0.0, 1.0), krl_cases::oct_encode(
+                           0.5, 0.0, 1.0), krl_cases::oct_encode(0.0, 0.5, 1.0));
+    rsp = full.predict(req, rec_words, desc_words, 0, 0, default_regs());
+    check(rsp.gamma_out[30:0] == 0 && full.compare(rsp, rsp) == "", $sformatf(
+          "gamma_out flush: 0x%h", rsp.gamma_out));
+    seen = rsp;
+    seen.gamma_out = {rsp.gamma_out[31], 31'h1};
+    check(full.compare(rsp, seen) != "", "denormal gamma_out accepted");
+
+    // Hits of range_extreme: c beyond FP32, the curvature factor below and above, cc beyond
+    rsp = words_response(
+        full,
+        {
+          "ff2aed5b 78837328 c8f8fe5d 811c24b1 c6dea4d1 019830d4 3af955f5 bed2c04b 8004ca05 ",
+          "f8f2bfb2 803e51d2 641caf46 6761bf6f 005e196d 410ce20d 475ccee6 86ac0990 e4891041 ",
+          "0d4b6f70 08989d69 0022a18a ae303b76 29c16576 f9f8eaa9"
+        }
+    );
+    check(rsp.status == KrlStOk && reported(full, krl_ref_model::RangeCross) && reported(
+          full, krl_ref_model::RangeCrossSquared), "c beyond FP32");
+    rsp = words_response(
+        full,
+        {
+          "589b035e 5b030fc3 db302867 589b758a 5b030fc7 db302688 589acace 5b030eeb db302496 ",
+          "a67317fb 2a470c32 c67cacfc aa12a62e 0 46b162d5 399e559c ba4b9d93 b9af21dc ",
+          "3b017ebb bb25452f ba348784 0d256587 0ca4662f 0cc2669b"
+        }
+    );
+    check(reported(full, krl_ref_model::RangeCurvatureFactor) && near(
+          full.last_detail.gamma_value, 1.539e-28, 1.0e-31), $sformatf(
+          "curvature factor below FP32: gamma %g", full.last_detail.gamma_value));
+    rsp = words_response(
+        full,
+        {
+          "aed966e7 af1c74eb 2f490091 afbac577 ae5dea53 2f5a3e06 af640099 b05affe8 2f7251af ",
+          "b2d19459 b6bb9c76 d23e74d6 68817d5e 0 440e0160 335f3fa3 b3849821 33834b3c ",
+          "b3a82bb9 337d29fe b33d9698 4eb680a2 4d548011 b17a80a4"
+        }
+    );
+    check(reported(full, krl_ref_model::RangeCurvatureFactor) && near(
+          full.last_detail.gamma_value / 1.0e32, -1.761, 1.0e-3), $sformatf(
+          "curvature factor above FP32: gamma %g", full.last_detail.gamma_value));
+    rsp = words_response(
+        model,
+        {
+          "557ace44 d520fb00 d4aa685d 5526730d d5dfb948 55309a86 5412e1d5 d5e17f32 d5beaee6 ",
+          "3cdcfb41 bd2579ed c95b5e06 65de06c1 0 44655587 bb7aaa77 bbc2436b bc6bf94b ",
+          "bc2760ff 3a6be2b9 bc85ae29 335f8950 3367895a 336e896a"
+        }
+    );
+    check(reported(model, krl_ref_model::RangeCrossSquared) && !reported(
+          model, krl_ref_model::RangeAxisWeight) && !reported(
+          model, krl_ref_model::RangeCurvatureFactor),
+          "cc beyond FP32, and no axis or curvature kinds without the features");
+  endtask
+
   initial begin
     model = new();
     model.set_cfg(KrlCfgMin);
@@ -732,6 +1011,8 @@ module krl_ref_model_tb;
     test_minor();
     test_axis();
     test_compare_features();
+    test_wide_rounding();
+    test_range();
     $display("krl_ref_model_tb: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
