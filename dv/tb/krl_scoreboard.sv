@@ -22,8 +22,11 @@ class krl_scoreboard;
   longint unsigned latency_max = 0;
   real latency_sum = 0;
 
-  // Set by tests that report their directed hits' mismatches in one line of their own
+  // Set by tests that report their hits' mismatches in one line of their own, which see the
+  // first held_shown_limit of them in full
   bit hold_mismatches = 0;
+  int unsigned held_shown_limit = '1;
+  int unsigned held_shown = 0;
 
   // Monotonic groups
   real group_w[int][$];
@@ -143,8 +146,11 @@ class krl_scoreboard;
               seen
           )
       );
-      if (hold_mismatches) $display("%0t: %s", $time, report);
-      else tb_error(report);
+      if (!hold_mismatches) tb_error(report);
+      else if (held_shown < held_shown_limit) begin
+        held_shown++;
+        $display("%0t: %s", $time, report);
+      end
       match = 0;
     end
     if (item.in_range[match]) begin

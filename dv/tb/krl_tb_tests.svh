@@ -1518,6 +1518,7 @@ task automatic run_test(string name);
     "degen_cancel": test_degen_cancel();
     "axis_needle": test_axis_needle();
     "range_extreme": test_range_extreme();
+    "range_random": test_range_random();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

@@ -1,4 +1,5 @@
-// Directed tests of the latency bound, exact cancellation, needle UV maps and range extremes
+// Directed tests of the latency bound, exact cancellation, needle UV maps and range extremes, and
+// random hits over the whole FP32 range
 
 // Latency of one measured hit, failing the run if the bound's conditions do not hold
 function automatic bit bound_hit(string test, krl_hit_item item, output hit_latency_t result);
@@ -566,6 +567,8 @@ task automatic test_range_extreme();
   knobs.hits = 0;
   start();
 
+  // c near 2^142 and cc near 2^284, so the status is OK. The high parts of the edges also
+  // cancel in every component of c with the rest below the window.
   cases.push_back(words_case(
                   "c_beyond_fp32",
                   {
@@ -576,6 +579,8 @@ task automatic test_range_extreme();
                   },
                   1
                   ));
+
+  // World scale 2^50 with w_hit near 2^-43, so 2·w_hit/D is near 2^-143
   cases.push_back(words_case(
                   "curvature_below_fp32",
                   {
@@ -586,6 +591,8 @@ task automatic test_range_extreme();
                   },
                   1
                   ));
+
+  // World scale 2^-30 with w_hit near 2^82, so 2·w_hit/D is near 2^142
   cases.push_back(words_case(
                   "curvature_above_fp32",
                   {
@@ -596,6 +603,8 @@ task automatic test_range_extreme();
                   },
                   1
                   ));
+
+  // World area near 2^86, so cc and B1, B2 leave the range, secondary clear
   cases.push_back(words_case(
                   "cc_beyond_fp32",
                   {
@@ -606,6 +615,8 @@ task automatic test_range_extreme();
                   },
                   0
                   ));
+
+  // Coordinates from 2^-110 to 2^80 in one triangle, with c near 2^140
   cases.push_back(words_case(
                   "coordinates_2e-110_to_2e80",
                   {
@@ -617,56 +628,514 @@ task automatic test_range_extreme();
                   1
                   ));
 
+  // Widths, curvature and edge parts beyond FP32
+  cases.push_back(plain_cross_case());
+  cases.push_back(wide_width_case());
+  cases.push_back(low_part_case());
+  cases.push_back(large_sliver_case());
+  cases.push_back(curvature_overflow_case());
+  cases.push_back(curvature_flush_case());
+
   foreach (cases[i]) begin
     krl_hit_item item = word_hit(cases[i]);
     expect_model_status("range_extreme", cases[i].name, item, KrlStOk);
     names.push_back(cases[i].name);
     items.push_back(item);
   end
-  check_extreme_model(items);
+  check_extreme_model(names, items);
   run_named("range_extreme", names, items);
 endtask
 
-// The model's values for the cases against the figures the cases were written with
-function automatic void check_extreme_model(krl_hit_item items[$]);
-  real gamma_expected[2] = '{1.539e-28, -1.761e32};
-  real axis_expected[2][2] = '{'{0.9586, -0.2848}, '{0.1026, 0.9947}};
+// A hit from real values that are all FP32 values, with the record's normals given as words
+function automatic word_case_t real_case(string name, real p[9], real d[3], real w, real gamma,
+                                         real t, real uv[6], word_t normals[3]);
+  word_case_t hit_case;
+  hit_case.name = name;
+  foreach (p[i]) hit_case.pos[i] = to_fp32(p[i]);
+  foreach (d[i]) hit_case.dir[i] = to_fp32(d[i]);
+  hit_case.w = to_fp32(w);
+  hit_case.gamma = to_fp32(gamma);
+  hit_case.t = to_fp32(t);
+  foreach (uv[i]) hit_case.record[i] = to_fp32(uv[i]);
+  foreach (normals[i]) hit_case.record[6+i] = normals[i];
+  hit_case.secondary = 1;
+  for (int i = 0; i < 9; i++)
+  if (from_fp32(hit_case.pos[i]) != p[i]) $fatal(1, "%s: coordinate %0d is not FP32", name, i);
+  return hit_case;
+endfunction
+
+function automatic void spread_normals(output word_t normals[3]);
+  normals[0] = krl_cases::oct_encode(0.0, 0.0, 1.0);
+  normals[1] = krl_cases::oct_encode(0.5, 0.0, 1.0);
+  normals[2] = krl_cases::oct_encode(0.0, 0.5, 1.0);
+endfunction
+
+// c = (0, 0, 2^142) and cc = 2^284 from products that do not cancel, with w_hit = 2^80 and λ
+// about 15.2. In c_beyond_fp32 the high parts of the edges cancel in every component of c and
+// the rest lies below the sum's window, which is the known issue of a cancelling window.
+function automatic word_case_t plain_cross_case();
+  real leg = 2.0 ** 71;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "c_beyond_fp32_no_cancel",
+      '{0.0, 0.0, 0.0, leg, 0.0, 0.0, 0.0, leg, 0.0},
+      '{0.25, -0.5, -1.0},
+      2.0 ** 80,
+      0.0,
+      1.0,
+      '{0.0, 0.0, 1.0, 0.0, 0.0, 1.0},
+      normals
+  );
+endfunction
+
+// w_hit = 2^195 + 1 and cc = 2^504, both past FP32, with λ about 15.2 in range. w_out is
+// +infinity, and γ = 2^95 outweighs the curvature term of about 2^69.
+function automatic word_case_t wide_width_case();
+  real big = 2.0 ** 126, leg = 2.0 ** -60;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "w_hit_beyond_fp32",
+      '{0.0, 0.0, 0.0, big, 0.0, 0.0, 0.0, big, 0.0},
+      '{0.25, -0.5, -1.0},
+      1.0,
+      2.0 ** 95,
+      2.0 ** 100,
+      '{0.0, 0.0, leg, leg / 4.0, leg / 8.0, leg},
+      normals
+  );
+endfunction
+
+// e1x = 2^-103 + 2^-149 splits into 2^-103 and a low part of 2^-149, below the FP32 range.
+// c = (0, 0, 2^-49 - 2^-126 - 2^-149), so cc is about 2^-98 and the status is OK. Without the
+// low part c_z would be about -2^-126.
+function automatic word_case_t low_part_case();
+  real tiny = 2.0 ** -126, least = 2.0 ** -149;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "edge_low_below_fp32",
+      '{-(tiny + least), 0.0, 0.0, 2.0 ** -103 - tiny, 1.0, 0.0, 0.125, 2.0 ** 100, 0.0},
+      '{0.5, 0.25, -1.0},
+      2.0 ** -4,
+      2.0 ** -10,
+      1.0,
+      '{0.0, 0.0, 1.0, 0.0, 0.0, 1.0},
+      normals
+  );
+endfunction
+
+// A sliver at 2^60 with c = (0, 0, 2^-10). Scaling the positions to the largest coordinate would
+// put c below the FP32 range.
+function automatic word_case_t large_sliver_case();
+  real far_out = 2.0 ** 60;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "sliver_at_2e60",
+      '{0.0, 0.0, 0.0, far_out, 0.0, 0.0, far_out, 2.0 ** -70, 0.0},
+      '{0.5, 0.25, -1.0},
+      1.0,
+      2.0 ** -10,
+      1.0,
+      '{0.0, 0.0, 1.0, 0.0, 0.0, 1.0},
+      normals
+  );
+endfunction
+
+// Legs of 2^-30 give κ about 2^29, and with w_hit = 2^110 the term 2κ·w_hit is about 2^140,
+// so gamma_out is infinite. λ saturates.
+function automatic word_case_t curvature_overflow_case();
+  real leg = 2.0 ** -30, uv_leg = 2.0 ** -60;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "gamma_out_overflow",
+      '{0.0, 0.0, 0.0, leg, 0.0, 0.0, 0.0, leg, 0.0},
+      '{0.25, 0.5, -1.0},
+      2.0 ** 110,
+      0.0,
+      1.0,
+      '{0.0, 0.0, uv_leg, 0.0, 0.0, uv_leg},
+      normals
+  );
+endfunction
+
+// Legs of 2^100 give κ about 2^-101, and with w_hit = 2^-100 the term is about 2^-200, so
+// gamma_out is a zero. λ saturates low.
+function automatic word_case_t curvature_flush_case();
+  real leg = 2.0 ** 100;
+  word_t normals[3];
+  spread_normals(normals);
+  return real_case(
+      "gamma_out_flush",
+      '{0.0, 0.0, 0.0, leg, 0.0, 0.0, 0.0, leg, 0.0},
+      '{0.25, 0.5, -1.0},
+      2.0 ** -100,
+      0.0,
+      1.0,
+      '{0.0, 0.0, 1.0, 0.0, 0.0, 1.0},
+      normals
+  );
+endfunction
+
+// The model's values for the cases against the figures the cases were written with, and the
+// intermediates each case is meant to take past the FP32 range
+function automatic void check_extreme_model(string names[$], krl_hit_item items[$]);
+  real gamma_expected[string] = '{
+      "curvature_below_fp32": 1.539e-28,
+      "curvature_above_fp32": -1.761e32
+  };
+  real axis_u_expected[string] = '{
+      "cc_beyond_fp32": 0.9586,
+      "coordinates_2e-110_to_2e80": 0.1026
+  };
+  real axis_v_expected[string] = '{
+      "cc_beyond_fp32": -0.2848,
+      "coordinates_2e-110_to_2e80": 0.9947
+  };
+  string beyond[string] = '{
+      "c_beyond_fp32": "c cc",
+      "curvature_below_fp32": "F",
+      "curvature_above_fp32": "F",
+      "cc_beyond_fp32": "cc B",
+      "coordinates_2e-110_to_2e80": "c",
+      "c_beyond_fp32_no_cancel": "c cc",
+      "w_hit_beyond_fp32": "cc w_hit",
+      "edge_low_below_fp32": "edge lo",
+      "gamma_out_overflow": "F",
+      "gamma_out_flush": "F"
+  };
   record_words_t record;
   desc_words_t desc;
+  krl_hit_rsp_t rsp;
   krl_ref_model model = new();
   model.set_cfg(krl_cfg_features(1, 1, 1));
   foreach (items[i]) begin
+    string name = names[i], reported;
     memory.read_record(items[i].req.rec_addr, record);
     memory.read_desc(scene.desc_address(items[i].req.tex_id), desc);
-    void'(model.predict(items[i].req, record, desc, 0, 0, regs_shadow));
-    $display(
-        "range_extreme: model for hit %0d: lod %.4f, gamma_out %g within %g, axis (%.4f, %.4f)", i,
-        model.last_lod_exact, model.last_detail.gamma_value, model.last_detail.gamma_bound,
-        model.last_detail.axis_u, model.last_detail.axis_v);
-    if (i == 1 || i == 2) begin
-      real expected = gamma_expected[i-1];
-      if (magnitude(model.last_detail.gamma_value - expected) > 1e-3 * magnitude(expected))
-        tb_error($sformatf(
-                 "range_extreme: model gamma_out %g for hit %0d, written %g",
-                 model.last_detail.gamma_value,
-                 i,
-                 expected
-                 ));
-    end
-    if (i == 3 || i == 4) begin
-      if (magnitude(
-              model.last_detail.axis_u - axis_expected[i-3][0]
-          ) > 1e-4 || magnitude(
-              model.last_detail.axis_v - axis_expected[i-3][1]
-          ) > 1e-4)
-        tb_error($sformatf(
-                 "range_extreme: model axis (%.4f, %.4f) for hit %0d, written (%.4f, %.4f)",
-                 model.last_detail.axis_u,
-                 model.last_detail.axis_v,
-                 i,
-                 axis_expected[i-3][0],
-                 axis_expected[i-3][1]
-                 ));
-    end
+    rsp = model.predict(items[i].req, record, desc, 0, 0, regs_shadow);
+    reported = krl_ref_model::range_kind_list(model.last_detail.out_of_range);
+    if (hit_window_cancels(items[i].req, record))
+      $display("range_extreme: %s also meets the window limit of a cross product", name);
+    $display("range_extreme: model for %s: lod %.4f, w_out 0x%h, gamma_out %g within %g, %s", name,
+             model.last_lod_exact, rsp.w_out, model.last_detail.gamma_value,
+             model.last_detail.gamma_bound, $sformatf("axis (%.4f, %.4f), beyond FP32: %s",
+                                                      model.last_detail.axis_u,
+                                                      model.last_detail.axis_v, reported));
+    if (beyond.exists(name) && !kinds_include(reported, beyond[name]))
+      tb_error($sformatf(
+               "range_extreme: the model finds %s beyond the FP32 range in %s, written %s",
+               reported,
+               name,
+               beyond[name]
+               ));
+    if (gamma_expected.exists(
+            name
+        ) && magnitude(
+            model.last_detail.gamma_value - gamma_expected[name]
+        ) > 1e-3 * magnitude(
+            gamma_expected[name]
+        ))
+      tb_error($sformatf(
+               "range_extreme: model gamma_out %g for %s, written %g",
+               model.last_detail.gamma_value,
+               name,
+               gamma_expected[name]
+               ));
+    if (axis_u_expected.exists(
+            name
+        ) && (magnitude(
+            model.last_detail.axis_u - axis_u_expected[name]
+        ) > 1e-4 || magnitude(
+            model.last_detail.axis_v - axis_v_expected[name]
+        ) > 1e-4))
+      tb_error($sformatf(
+               "range_extreme: model axis (%.4f, %.4f) for %s, written (%.4f, %.4f)",
+               model.last_detail.axis_u,
+               model.last_detail.axis_v,
+               name,
+               axis_u_expected[name],
+               axis_v_expected[name]
+               ));
+    if (!extreme_figures_hold(name, model, rsp))
+      tb_error($sformatf(
+               "range_extreme: the model's outputs for %s differ from the written ones", name));
   end
 endfunction
+
+// Every space-separated name of wanted is among those of reported
+function automatic bit kinds_include(string reported, string wanted);
+  string padded = {" ", reported, " "};
+  int start = 0;
+  for (int k = 0; k <= wanted.len(); k++)
+  if (k == wanted.len() || wanted[k] == " ") begin
+    string name = {" ", wanted.substr(start, k - 1), " "};
+    bit found = 0;
+    for (int at = 0; at + name.len() <= padded.len(); at++)
+    if (padded.substr(at, at + name.len() - 1) == name) found = 1;
+    if (!found) return 0;
+    start = k + 1;
+  end
+  return 1;
+endfunction
+
+// Outputs of the added cases, worked out by hand
+function automatic bit extreme_figures_hold(string name, krl_ref_model model, krl_hit_rsp_t rsp);
+  real nd, lod;
+  case (name)
+    "w_hit_beyond_fp32": begin
+      nd  = -$ln(1.3125) / $ln(2.0) / 2.0;
+      lod = 195.0 - nd + (-120.0 + $ln(0.96875) / $ln(2.0)) / 2.0 - 126.0 + 6.0;
+      return rsp.w_out == 32'h7f80_0000 && magnitude(
+          model.last_lod_exact - lod
+      ) < 1e-6 && !krl_ref_model::is_inf(
+          rsp.gamma_out
+      ) && rsp.gamma_out != 0;
+    end
+    "c_beyond_fp32_no_cancel": begin
+      nd = -$ln(1.3125) / $ln(2.0) / 2.0;
+      return magnitude(model.last_lod_exact - (80.0 - nd - 71.0 + 6.0)) < 1e-6;
+    end
+    "edge_low_below_fp32", "sliver_at_2e60": return rsp.status == KrlStOk && model.last_lod_valid;
+    "gamma_out_overflow": return krl_ref_model::is_inf(rsp.gamma_out);
+    "gamma_out_flush": return rsp.gamma_out[30:0] == 0;
+    default: return 1;
+  endcase
+endfunction
+
+// Random hits over the whole FP32 range
+localparam int unsigned RangeRandomHits = 20000;
+localparam int unsigned RangeMinHits = 200;
+
+typedef krl_ref_model::wide_t wide_t;
+
+// a·b - c·d as the block sums it, from the high and low parts of each difference: eight products
+// aligned under the largest in a window of 96 bits, whose last place is u. A product with bits
+// below u loses them, and with k such products the sum is only held to within k·u
+// (*Krump-LOD design*, section Geometry and the special-function unit). The known issue of
+// a cancelling window covers a sum smaller than 2^24·k·u, so range_random draws those hits
+// again.
+function automatic bit window_cancels(wide_t a, wide_t b, wide_t c, wide_t d);
+  localparam int WindowBits = 96;
+  localparam int Unit = krl_ref_model::UnitExponent;
+  wide_t parts[4][2], products[8], sum, rest, limit, magnitude_sum, low_mask;
+  int exponents[4][2], largest, lost_bits, lost;
+  bit present[8];
+  wide_t operands[4] = '{a, b, c, d};
+  foreach (operands[i]) begin
+    void'(krl_ref_model::wide_round(operands[i], Unit, 24, rest));
+    parts[i][0] = operands[i] - rest;
+    parts[i][1] = rest;
+    foreach (parts[i][j])
+    exponents[i][j] = parts[i][j] == 0 ? 0 : krl_ref_model::wide_exponent(parts[i][j], Unit);
+  end
+
+  largest = -100000;
+  sum = '0;
+  for (int n = 0; n < 8; n++) begin
+    int first = n < 4 ? 0 : 2, high_low = n % 4;
+    wide_t x = parts[first][high_low/2], y = parts[first+1][high_low%2];
+    products[n] = n < 4 ? x * y : -(x * y);
+    present[n]  = x != 0 && y != 0;
+    sum += products[n];
+    if (present[n] && exponents[first][high_low/2] + exponents[first+1][high_low%2] > largest)
+      largest = exponents[first][high_low/2] + exponents[first+1][high_low%2];
+  end
+  if (largest == -100000) return 0;
+
+  // u in units of 2^-298, the unit of the products
+  lost_bits = largest + 2 - WindowBits - 2 * Unit;
+  if (lost_bits <= 0) return 0;
+  low_mask = (wide_t'(1) <<< lost_bits) - 1;
+  lost = 0;
+  for (int n = 0; n < 8; n++) if (present[n] && (products[n] & low_mask) != 0) lost++;
+  if (lost == 0) return 0;
+  limit = wide_t'(lost) <<< (lost_bits + 24);
+  magnitude_sum = sum < 0 ? -sum : sum;
+  return magnitude_sum < limit;
+endfunction
+
+// Any of the three components of c or A_uv meets the window limit
+function automatic bit hit_window_cancels(krl_hit_req_t req, record_words_t record);
+  wide_t e1[3], e2[3], du1, dv1, du2, dv2;
+  for (int axis = 0; axis < 3; axis++) begin
+    e1[axis] = krl_ref_model::wide_of(req.pos[1][axis]) - krl_ref_model::wide_of(req.pos[0][axis]);
+    e2[axis] = krl_ref_model::wide_of(req.pos[2][axis]) - krl_ref_model::wide_of(req.pos[0][axis]);
+  end
+  for (int axis = 0; axis < 3; axis++) begin
+    int next = (axis + 1) % 3, last = (axis + 2) % 3;
+    if (window_cancels(e1[next], e2[last], e1[last], e2[next])) return 1;
+  end
+  du1 = krl_ref_model::wide_of(record[2]) - krl_ref_model::wide_of(record[0]);
+  dv1 = krl_ref_model::wide_of(record[3]) - krl_ref_model::wide_of(record[1]);
+  du2 = krl_ref_model::wide_of(record[4]) - krl_ref_model::wide_of(record[0]);
+  dv2 = krl_ref_model::wide_of(record[5]) - krl_ref_model::wide_of(record[1]);
+  return window_cancels(du1, dv2, du2, dv1);
+endfunction
+
+// Biased exponent uniform over 0 to 254, where 0 gives a zero or a denormal
+function automatic word_t range_word();
+  word_t word = $urandom;
+  int unsigned exponent = $urandom_range(254);
+  if (exponent == 0 && coin()) return {word[31], 31'h0};
+  word[30:23] = 8'(exponent);
+  return word;
+endfunction
+
+// One hit in 16 keeps its coordinates below 2^-36, so that world areas below 2^-126 occur.
+// Everything else is drawn field by field, the vertices independently. A hit that meets the
+// window limit is drawn again.
+int unsigned range_redrawn = 0;
+
+function automatic krl_hit_item range_hit();
+  word_case_t hit_case;
+  krl_hit_req_t req;
+  record_words_t record;
+  desc_words_t desc;
+  bit cancels;
+  do begin
+    draw_range_case(hit_case);
+    word_request(hit_case, req, record, desc);
+    cancels = hit_window_cancels(req, record);
+    range_redrawn += cancels;
+  end while (cancels);
+  return word_hit(hit_case);
+endfunction
+
+function automatic void draw_range_case(output word_case_t hit_case);
+  bit small_world = $urandom_range(15) == 0;
+  hit_case.name = "range";
+  foreach (hit_case.pos[i]) begin
+    hit_case.pos[i] = range_word();
+    if (small_world) hit_case.pos[i][30:23] = 8'($urandom_range(90, 1));
+  end
+  foreach (hit_case.dir[i]) hit_case.dir[i] = range_word();
+  hit_case.w = range_word();
+  hit_case.gamma = range_word();
+  hit_case.t = range_word();
+  for (int i = 0; i < 6; i++) hit_case.record[i] = range_word();
+
+  // Normals, some of them sharing an encoding
+  for (int i = 6; i < 9; i++) hit_case.record[i] = $urandom;
+  if ($urandom_range(7) == 0) hit_case.record[8] = hit_case.record[7];
+  if ($urandom_range(7) == 0) hit_case.record[6] = hit_case.record[7];
+  hit_case.secondary = $urandom_range(3) != 0;
+endfunction
+
+task automatic test_range_random();
+  string field_names[6] = '{"status", "lod", "lod_minor", "w_out", "gamma_out", "axis"};
+  int unsigned field_count[6], kind_mismatch[krl_ref_model::NumRangeKinds];
+  int unsigned differing = 0, in_range_differing = 0;
+  krl_ref_model model = scoreboard.model;
+  krl_hit_item items[$], first;
+  string kinds = "", mismatch_kinds = "";
+  knobs.hits = RangeRandomHits;
+  knobs.rsp_stall = 0.1;
+  start();
+  scoreboard.hold_mismatches = 1;
+  scoreboard.held_shown_limit = 20;
+
+  // Every hit reads the descriptor of the first, which stays cached.
+  first = range_hit();
+  items.push_back(first);
+  send_queue.push_back(first);
+  while (items.size() < knobs.hits) begin
+    krl_hit_item item = range_hit();
+    item.req.tex_id = first.req.tex_id;
+    items.push_back(item);
+    send_queue.push_back(item);
+    while (send_queue.size() > 200) @(posedge clk);
+  end
+  drain();
+  scoreboard.hold_mismatches = 0;
+
+  // Differing hits by field, and by the intermediates that left the FP32 range
+  foreach (items[i]) begin
+    string fields;
+    if (!items[i].returned || items[i].mismatch == "") continue;
+    differing++;
+    fields = failing_fields(items[i]);
+    foreach (field_names[k]) field_count[k] += kinds_include(fields, field_names[k]);
+    for (int kind = 0; kind < krl_ref_model::NumRangeKinds; kind++)
+    kind_mismatch[kind] += items[i].details[0].out_of_range[kind];
+    if (items[i].details[0].out_of_range != 0) continue;
+    in_range_differing++;
+    if (in_range_differing <= 10)
+      $display(
+          "range_random: hit with no intermediate beyond FP32 differs: %s\n  request %s\n  record %p\n  expected %s\n  seen     %s",
+          items[i].mismatch,
+          format_req(
+              items[i].req
+          ),
+          items[i].record,
+          format_rsp(
+              items[i].expected[0]
+          ),
+          format_rsp(
+              items[i].seen
+          )
+      );
+  end
+  for (int kind = 0; kind < krl_ref_model::NumRangeKinds; kind++)
+    mismatch_kinds = {
+      mismatch_kinds,
+      $sformatf(" %s %0d", krl_ref_model::range_kind_name(kind), kind_mismatch[kind])
+    };
+  $display("range_random: differing hits by intermediate beyond FP32:%s, none %0d", mismatch_kinds,
+           in_range_differing);
+  $display("FIGURES range_random: %0d hits, %0d of status 0 and %0d of status 1, beyond FP32:%s",
+           items.size(), model.predicted_status[KrlStOk], model.predicted_status[KrlStWorldDegen],
+           model.range_counts());
+  $display("range_random: %0d draws met the window limit of c or A_uv and were drawn again",
+           range_redrawn);
+
+  // Enough hits of each kind that this build computes, and of both statuses
+  for (int kind = 0; kind < krl_ref_model::NumRangeKinds; kind++) begin
+    if (!Cfg.en_curvature && kind inside {krl_ref_model::RangeCurvatureSum,
+                                          krl_ref_model::RangeCurvatureFactor,
+                                          krl_ref_model::RangeCurvatureProduct,
+                                          krl_ref_model::RangeNormalProduct})
+      continue;
+    if (!Cfg.en_aniso && kind inside {krl_ref_model::RangeAxisWeight,
+                                      krl_ref_model::RangeAxisImage})
+      continue;
+    if (model.range_hits[kind] < RangeMinHits)
+      kinds = {
+        kinds, $sformatf(" %s %0d", krl_ref_model::range_kind_name(kind), model.range_hits[kind])
+      };
+  end
+  if (kinds != "")
+    tb_error($sformatf(
+             "range_random: fewer than %0d hits beyond the FP32 range for:%s", RangeMinHits, kinds
+             ));
+  if (model.predicted_status[KrlStOk] < RangeMinHits ||
+      model.predicted_status[KrlStWorldDegen] < RangeMinHits)
+    tb_error($sformatf(
+             "range_random: %0d hits of status 0 and %0d of status 1, fewer than %0d",
+             model.predicted_status[KrlStOk],
+             model.predicted_status[KrlStWorldDegen],
+             RangeMinHits
+             ));
+
+  if (differing != 0)
+    tb_error($sformatf(
+             "range_random: %0d of %0d hits differ from the model, by field: %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d",
+             differing,
+             items.size(),
+             field_names[0],
+             field_count[0],
+             field_names[1],
+             field_count[1],
+             field_names[2],
+             field_count[2],
+             field_names[3],
+             field_count[3],
+             field_names[4],
+             field_count[4],
+             field_names[5],
+             field_count[5]
+             ));
+endtask
