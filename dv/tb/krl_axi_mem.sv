@@ -41,6 +41,22 @@ module krl_axi_mem
   longint unsigned read_latency[logic [AddrW-1:0]];
   longint unsigned read_done[logic [AddrW-1:0]];
 
+  // Set by a test to place the beats of one read by hand. The read at the address waits for
+  // the read of the anchor address to complete (an RLAST after its own AR), and then beat i is
+  // taken in cycle RLAST + offsets[i] of the anchor. Such beats go ahead of every other read,
+  // so the test must keep them clear of other traffic.
+  typedef struct {
+    logic [AddrW-1:0] anchor;
+    int unsigned offsets[$];
+  } beat_script_t;
+  beat_script_t scripts[logic [AddrW-1:0]];
+
+  function automatic void script_beats(logic [AddrW-1:0] address, logic [AddrW-1:0] anchor,
+                                       int unsigned offsets[$]);
+    scripts[address].anchor  = anchor;
+    scripts[address].offsets = offsets;
+  endfunction
+
   function automatic int unsigned draw_latency();
     return knobs.lat_min + $urandom_range(knobs.lat_max - knobs.lat_min);
   endfunction
@@ -51,10 +67,23 @@ module krl_axi_mem
     return pending[index].due_cycle <= cycle;
   endfunction
 
+  // A scripted beat is presented in the cycle before it is due to be taken.
+  function automatic bit script_due(int index);
+    krl_axi_txn txn = pending[index];
+    logic [AddrW-1:0] anchor;
+    if (!scripts.exists(txn.address)) return 0;
+    anchor = scripts[txn.address].anchor;
+    if (!read_done.exists(anchor) || read_done[anchor] < txn.ar_cycle) return 0;
+    for (int i = 0; i < index; i++) if (pending[i].id == txn.id) return 0;
+    return read_done[anchor] + 64'(scripts[txn.address].offsets[txn.next_beat]) <= cycle + 1;
+  endfunction
+
   function automatic krl_axi_txn pick_next();
     int candidates[$];
-    if (current != null && !knobs.interleave) return current;
-    foreach (pending[i]) if (eligible(i)) candidates.push_back(i);
+    if (scripts.size() != 0) foreach (pending[i]) if (script_due(i)) return pending[i];
+    if (current != null && !knobs.interleave && !scripts.exists(current.address)) return current;
+    foreach (pending[i])
+    if (eligible(i) && !scripts.exists(pending[i].address)) candidates.push_back(i);
     if (candidates.size() == 0) return null;
     return pending[candidates[$urandom_range(candidates.size()-1)]];
   endfunction

@@ -24,9 +24,13 @@ longint unsigned rsp_waiting_cycles[$];
 
 initial void'($value$plusargs("latency_trace=%d", latency_trace));
 
-// Sampled at the edge, like the traversal model
+// Sampled at the edge, like the traversal model. Reads outstanding at reset are dropped by the
+// memory, so their IDs are forgotten there too.
 always @(posedge clk) begin
-  if (rst_n && latency_record) begin
+  if (!rst_n) begin
+    attr_by_id.delete();
+    desc_by_id.delete();
+  end else if (latency_record) begin
     if (attr_arvalid && attr_arready) begin
       port_read_t read;
       read.ar_cycle = cycle;
