@@ -1515,6 +1515,8 @@ task automatic run_test(string name);
     "dir_scale": test_dir_scale();
     "latency_short": test_latency_short();
     "latency_fill": test_latency_fill();
+    "latency_contend": test_latency_contend();
+    "reset_tag_reuse": test_reset_tag_reuse();
     "degen_cancel": test_degen_cancel();
     "axis_needle": test_axis_needle();
     "range_extreme": test_range_extreme();
