@@ -37,6 +37,10 @@ module krl_axi_mem
   // RLAST handshake, at least one cycle per beat. Zero draws the latency from the knobs.
   int unsigned fixed_latency = 0;
 
+  // Set by a test to answer the read of one address in this many cycles from AR to RLAST,
+  // ahead of fixed_latency and the knobs
+  int unsigned address_latency[logic [AddrW-1:0]];
+
   // Completed reads by address, for the latency measurement
   longint unsigned read_latency[logic [AddrW-1:0]];
   longint unsigned read_done[logic [AddrW-1:0]];
@@ -130,13 +134,14 @@ module krl_axi_mem
         txn.address = araddr_i;
         txn.beats = 32'(arlen_i) + 1;
         txn.ar_cycle = cycle;
-        if (fixed_latency != 0) begin
-          if (fixed_latency < txn.beats)
-            tb_error(
-                $sformatf(
-                "%s: fixed latency %0d below the burst's %0d beats", Name, fixed_latency, txn.beats
-                ));
-          txn.due_cycle = cycle + 64'(fixed_latency) - 64'(txn.beats);
+        if (address_latency.exists(araddr_i) || fixed_latency != 0) begin
+          int unsigned latency;
+          latency = address_latency.exists(araddr_i) ? address_latency[araddr_i] : fixed_latency;
+          if (latency < txn.beats)
+            tb_error($sformatf(
+                     "%s: fixed latency %0d below the burst's %0d beats", Name, latency, txn.beats
+                     ));
+          txn.due_cycle = cycle + 64'(latency) - 64'(txn.beats);
         end else txn.due_cycle = cycle + 64'(draw_latency());
         for (int beat = 0; beat < txn.beats; beat++) begin
           beat_address = araddr_i + AddrW'(beat * BeatBytes);
