@@ -1517,6 +1517,7 @@ task automatic run_test(string name);
     "latency_fill": test_latency_fill();
     "latency_contend": test_latency_contend();
     "reset_tag_reuse": test_reset_tag_reuse();
+    "latency_stream": test_latency_stream();
     "degen_cancel": test_degen_cancel();
     "axis_needle": test_axis_needle();
     "range_extreme": test_range_extreme();

@@ -234,3 +234,228 @@ task automatic test_reset_tag_reuse();
              LastOffset
              ));
 endtask
+
+// A long stream of hits from warps 1 to 31, one per even cycle where the warps allow it, around
+// hits that meet the bound's conditions. Case A sends a hit H with a 60-cycle read on warp 0 and
+// then a stream of screened hits (w NaN), case A2 the same H and a stream of cached hits with
+// 2-cycle reads, each sent once its warp's previous hit is answered. Case B keeps such a stream
+// running while a descriptor fill releases the heads of warps 0 to 7 together, so that the
+// dispatcher has fill heads and prompt heads to share its picks between. A stream read with
+// the ARID of H waits for H's read in the memory, and the R channel may give a beat of the
+// stream ahead of one of H, so these reads take longer than set and are measured as they come.
+localparam int unsigned StreamHits = 300;
+localparam int unsigned StreamLongRead = 60;
+localparam int unsigned StreamFillWarps = 8;
+localparam int unsigned StreamAfterFill = 400;
+
+// Accept spacing of a stream, as the mean over its hits
+function automatic real stream_spacing(ref krl_hit_item stream[$]);
+  if (stream.size() < 2) return 0.0;
+  return real'(stream[$].accept_cycle - stream[0].accept_cycle) / real'(stream.size() - 1);
+endfunction
+
+// Cached hits of warps first_warp to 31 in turn, each sent when its warp has no hit in flight
+// and nothing else waits to be presented, until cycle last_cycle
+task automatic send_cached_stream(logic [TexIdW-1:0] tex_id, int unsigned first_warp,
+                                  ref longint unsigned last_cycle, ref krl_hit_item stream[$]);
+  int unsigned warp = first_warp;
+  while (cycle < last_cycle) begin
+    if (send_queue.size() == 0 && warp_idle(warp)) begin
+      krl_hit_item item = texture_hit(tex_id, 0);
+      item.req.warp = WarpW'(warp);
+      send_queue.push_back(item);
+      stream.push_back(item);
+      warp = warp == 31 ? first_warp : warp + 1;
+    end
+    @(posedge clk);
+  end
+endtask
+
+function automatic bit fill_done(logic [AddrW-1:0] desc_address);
+  return desc_reads.exists(desc_address) && desc_reads[desc_address][0].done;
+endfunction
+
+task automatic test_latency_stream();
+  logic [TexIdW-1:0] cached_tex = scene.ColdTexBase + 16'h6a00;
+  logic [TexIdW-1:0] cold_tex = scene.ColdTexBase + 16'h6b00;
+  longint unsigned h_worst[string], stream_worst = 0, cached_worst = 0, fill_worst = 0;
+  longint unsigned stream_slowest = 0;
+  int unsigned h_over[string], stream_over = 0, stream_measured = 0, cached_over = 0;
+  int unsigned cached_measured = 0, fill_heads = 0, fill_late = 0, screened_reads = 0;
+  real spacing_a = 0.0, spacing_a2 = 0.0, spacing_b = 0.0;
+  string cases[2] = '{"A", "A2"};
+  knobs.hits = 0;
+  latency_record = 1;
+  start();
+  attr_mem.fixed_latency = 2;
+  desc_mem.fixed_latency = 2;
+
+  send_queue.push_back(texture_hit(cached_tex, 0));
+  drain();
+  scoreboard.keep_returned = 1;
+
+  // Cases A and A2, with the stream's first accept 2 to 8 cycles after H's
+  foreach (cases[c]) begin
+    h_worst[cases[c]] = 0;
+    h_over[cases[c]]  = 0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      krl_hit_item head = texture_hit(cached_tex, 0);
+      krl_hit_item stream[$];
+      hit_latency_t result;
+      head.req.warp = '0;
+      attr_mem.address_latency[head.req.rec_addr] = StreamLongRead;
+      send_queue.push_back(head);
+
+      if (cases[c] == "A") begin
+        for (int unsigned i = 0; i < StreamHits; i++) begin
+          krl_hit_item item = texture_hit(cached_tex, i == 0 ? round : 0);
+          item.req.warp = WarpW'(1 + i % 31);
+          item.req.w = 32'h7fc0_0000;
+          send_queue.push_back(item);
+          stream.push_back(item);
+        end
+        drain();
+        spacing_a = stream_spacing(stream);
+        foreach (stream[i]) begin
+          if (attr_reads.exists(stream[i].req.rec_addr)) screened_reads++;
+          if (stream[i].response_cycle - stream[i].accept_cycle > stream_slowest)
+            stream_slowest = stream[i].response_cycle - stream[i].accept_cycle;
+        end
+      end else begin
+        longint unsigned last_cycle = cycle + 64'(2 * StreamHits);
+        wait_cycles(2 * round);
+        send_cached_stream(cached_tex, 1, last_cycle, stream);
+        drain();
+        spacing_a2 = stream_spacing(stream);
+        foreach (stream[i]) begin
+          if (!bound_hit("latency_stream", stream[i], result)) continue;
+          stream_measured++;
+          if (result.extra > stream_worst) stream_worst = result.extra;
+          if (result.extra > 40) stream_over++;
+        end
+      end
+
+      if (bound_hit("latency_stream", head, result)) begin
+        if (result.ar_to_rlast < 64'(StreamLongRead))
+          tb_error($sformatf(
+                   "latency_stream: H read answered in %0d cycles, at least %0d expected",
+                   result.ar_to_rlast,
+                   StreamLongRead
+                   ));
+        $display("latency_stream: case %s round %0d, H %0d cycles beyond its read of %0d (AR to %s",
+                 cases[c], round, result.extra, result.read_latency,
+                 $sformatf("RLAST %0d)", result.ar_to_rlast));
+        if (result.extra > h_worst[cases[c]]) h_worst[cases[c]] = result.extra;
+        if (result.extra > 40) h_over[cases[c]]++;
+        if (latency_trace != 0 && result.extra > 40)
+          print_hit_latency("latency_stream", head, result, 0, 0);
+      end else h_over[cases[c]]++;
+      scoreboard.returned.delete();
+    end
+  end
+  attr_mem.address_latency.delete();
+
+  // Case B, with fills of 100 to 220 cycles so that the released heads meet the stream at
+  // several phases
+  for (int unsigned round = 0; round < 4; round++) begin
+    logic [AddrW-1:0] desc_address;
+    krl_hit_item released[$], stream[$];
+    longint unsigned last_cycle = cycle + 100000, fill_rlast = 0;
+    bit fill_seen = 0;
+    cold_tex++;
+    desc_address = scene.desc_address(cold_tex);
+    desc_mem.fixed_latency = 100 + 40 * round;
+    for (int unsigned warp = 0; warp < StreamFillWarps; warp++) begin
+      krl_hit_item item = texture_hit(cold_tex, 0);
+      item.req.warp = WarpW'(warp);
+      send_queue.push_back(item);
+      released.push_back(item);
+    end
+
+    // The stream runs until StreamAfterFill cycles after the fill's RLAST
+    fork
+      send_cached_stream(cached_tex, StreamFillWarps, last_cycle, stream);
+      begin
+        longint unsigned limit = cycle + 2000;
+        while (!fill_done(desc_address) && cycle < limit) @(posedge clk);
+        fill_seen = fill_done(desc_address);
+        if (fill_seen) fill_rlast = desc_reads[desc_address][0].rlast_cycle;
+        last_cycle = cycle + 64'(StreamAfterFill);
+      end
+    join
+    drain();
+    if (!fill_seen) begin
+      tb_error($sformatf("latency_stream: case B round %0d, no descriptor fill seen", round));
+      continue;
+    end
+    spacing_b = stream_spacing(stream);
+
+    foreach (stream[i]) begin
+      hit_latency_t result;
+      if (!bound_hit("latency_stream", stream[i], result)) continue;
+      cached_measured++;
+      if (result.extra > cached_worst) cached_worst = result.extra;
+      if (result.extra > 40) begin
+        cached_over++;
+        if (latency_trace != 0) print_hit_latency("latency_stream", stream[i], result, 0, 0);
+      end
+    end
+
+    // A fill head still waiting when the stream ends counts as starved
+    foreach (released[i]) begin
+      longint unsigned waited = released[i].response_cycle - fill_rlast;
+      fill_heads++;
+      if (!released[i].returned || released[i].response_cycle > stream[$].accept_cycle) begin
+        fill_late++;
+        $display("latency_stream: case B round %0d, fill head of warp %0d answered at %0d, %s %0d",
+                 round, released[i].req.warp, released[i].response_cycle,
+                 "after the last stream accept at", stream[$].accept_cycle);
+      end
+      if (waited > fill_worst) fill_worst = waited;
+    end
+    $display("latency_stream: case B round %0d, fill RLAST %0d, %0d stream hits %.2f cycles apart",
+             round, fill_rlast, stream.size(), spacing_b);
+    scoreboard.returned.delete();
+  end
+  attr_mem.fixed_latency = 0;
+  desc_mem.fixed_latency = 0;
+
+  $display("FIGURES latency_stream: case A, H worst %0d beyond the read, %s %.2f cycles apart,",
+           h_worst["A"], "screened stream", spacing_a);
+  $display("  slowest screened hit %0d cycles from accept to response", stream_slowest);
+  $display("FIGURES latency_stream: case A2, H worst %0d, stream worst %0d beyond the read, %s",
+           h_worst["A2"], stream_worst, $sformatf("%.2f cycles apart", spacing_a2));
+  $display("FIGURES latency_stream: case B, cached hits worst %0d beyond the read, %s %0d",
+           cached_worst, "fill heads worst response after the fill's RLAST", fill_worst);
+
+  if (screened_reads != 0)
+    tb_error($sformatf("latency_stream: %0d screened hits sent an attribute read", screened_reads));
+  foreach (cases[c])
+    if (h_over[cases[c]] != 0)
+      tb_error($sformatf(
+               "latency_stream: case %s, H over 40 cycles beyond the read in %0d of 4 rounds, worst %0d",
+               cases[c],
+               h_over[cases[c]],
+               h_worst[cases[c]]
+               ));
+  if (stream_over != 0)
+    tb_error($sformatf(
+             "latency_stream: case A2, %0d of %0d stream hits over 40 cycles beyond the read, worst %0d",
+             stream_over,
+             stream_measured,
+             stream_worst
+             ));
+  if (cached_over != 0)
+    tb_error($sformatf(
+             "latency_stream: case B, %0d of %0d cached hits over 40 cycles beyond the read, worst %0d",
+             cached_over,
+             cached_measured,
+             cached_worst
+             ));
+  if (fill_late != 0)
+    tb_error($sformatf(
+             "latency_stream: case B, %0d of %0d fill heads not answered before the stream ended",
+             fill_late,
+             fill_heads
+             ));
+endtask
