@@ -326,7 +326,7 @@ module krl_geom_pos
     base_o.log_w   = sfu_rsp_i[0].log2;
     base_o.log_cd  = log_cd_q;
     base_o.log_cc  = sfu_rsp_i[1].log2;
-    base_o.log_dd  = krl_log_dd_t'(log_dd_q);
+    base_o.log_dd  = log_dd_q;
     base_o.w_zero  = sfu_rsp_i[0].is_zero;
     base_o.cd_zero = cd_zero_q;
     base_o.cc_zero = cc_below_q[SfuLat-1];

@@ -441,6 +441,8 @@ module krl_intake
   assign base_rd_tag = line_q[BaseSlot].tag;
 
   // Base group
+  krl_cone_base_row_t base_rd_row;
+
   krl_ram_1r1w #(
       .Depth(NumTags),
       .Width(ConeBaseW)
@@ -449,11 +451,13 @@ module krl_intake
       .rst_ni   (rst_ni),
       .wr_en_i  (base_wr_i),
       .wr_addr_i(base_wr_tag_i),
-      .wr_data_i(base_i),
+      .wr_data_i(cone_base_pack(base_i)),
       .rd_en_i  (base_rd_en),
       .rd_addr_i(base_rd_tag),
-      .rd_data_o(base_o)
+      .rd_data_o(base_rd_row)
   );
+
+  assign base_o = cone_base_unpack(base_rd_row);
 
   // Curvature group, q/dir and F in one table with a lane mask
   logic            qdir_rd_en;

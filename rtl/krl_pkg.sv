@@ -319,7 +319,18 @@ package krl_pkg;
   } krl_pos_in_t;
 
   // Cone table field groups, each in its own table and written when it is ready
-  // The scaled direction gives d.d in [1, 12), so its log is stored in the narrow s2.20.
+  typedef struct packed {
+    fp32_t    w_hit;
+    krl_log_t log_w;
+    krl_log_t log_cd;
+    krl_log_t log_cc;
+    krl_log_t log_dd;
+    logic     w_zero;
+    logic     cd_zero;
+    logic     cc_zero;
+  } krl_cone_base_t;
+
+  // The scaled direction gives d.d in [1, 12), so the base table stores its log as s2.20.
   typedef struct packed {
     fp32_t       w_hit;
     krl_log_t    log_w;
@@ -329,7 +340,33 @@ package krl_pkg;
     logic        w_zero;
     logic        cd_zero;
     logic        cc_zero;
-  } krl_cone_base_t;
+  } krl_cone_base_row_t;
+
+  function automatic krl_cone_base_row_t cone_base_pack(krl_cone_base_t base);
+    krl_cone_base_row_t row;
+    row.w_hit   = base.w_hit;
+    row.log_w   = base.log_w;
+    row.log_cd  = base.log_cd;
+    row.log_cc  = base.log_cc;
+    row.log_dd  = krl_log_dd_t'(base.log_dd);
+    row.w_zero  = base.w_zero;
+    row.cd_zero = base.cd_zero;
+    row.cc_zero = base.cc_zero;
+    return row;
+  endfunction
+
+  function automatic krl_cone_base_t cone_base_unpack(krl_cone_base_row_t row);
+    krl_cone_base_t base;
+    base.w_hit   = row.w_hit;
+    base.log_w   = row.log_w;
+    base.log_cd  = row.log_cd;
+    base.log_cc  = row.log_cc;
+    base.log_dd  = krl_log_t'(row.log_dd);
+    base.w_zero  = row.w_zero;
+    base.cd_zero = row.cd_zero;
+    base.cc_zero = row.cc_zero;
+    return base;
+  endfunction
 
   // Curvature: q1 = 2 p1 - p0 - p2, q2 = 2 p2 - p0 - p1 and the scaled direction
   typedef struct packed {
@@ -346,7 +383,7 @@ package krl_pkg;
     xf_t axis_b2_lo;
   } krl_cone_aniso_t;
 
-  localparam int unsigned ConeBaseW = $bits(krl_cone_base_t);
+  localparam int unsigned ConeBaseW = $bits(krl_cone_base_row_t);
   localparam int unsigned ConeQdirW = $bits(krl_cone_qdir_t);
   localparam int unsigned ConeFW = $bits(xf_t);
   localparam int unsigned ConeAnisoW = $bits(krl_cone_aniso_t);

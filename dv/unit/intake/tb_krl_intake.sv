@@ -962,7 +962,7 @@ module tb_krl_intake;
     qdir_wr_tag <= TagW'($urandom);
     f_wr_tag <= TagW'($urandom);
     aniso_wr_tag <= TagW'($urandom);
-    base_wr_data <= krl_cone_base_t'(ConeBaseW'(random_bits()));
+    base_wr_data <= cone_base_unpack(krl_cone_base_row_t'(ConeBaseW'(random_bits())));
     qdir_wr_data <= krl_cone_qdir_t'(ConeQdirW'(random_bits()));
     f_wr_data <= ConeFW'(random_bits());
     aniso_wr_data <= krl_cone_aniso_t'(ConeAnisoW'(random_bits()));
