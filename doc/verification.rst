@@ -489,7 +489,7 @@ Unit testbenches
        descriptor read must come from a good fill of the tag's texture that its
        lookup may see, and an error status only from a failed fill.
    * - ``geom``
-     - The FP32 operators against float64. The exact difference and the
+     - The xf operators against float64 rounded to xf. The exact difference and the
        multiply (at three and at six cycles) must match bit for bit, and the
        sums of products must be correctly rounded, or within 1 ulp where the
        exponents spread past the window. Both phases run on random, thin and
@@ -504,17 +504,22 @@ Unit testbenches
        up to 32 cycles later, presents each group only in the cycle after its
        read, and fails a read of a row that the hit has not yet written.
        q1, q2 and the direction must match a double-double value bit for bit,
-       F must be within 2^-16 of it, and each weight pair within
-       2^-44·\|u\|·\|c\| after the common scale.
+       F must be within 2^-16 of it, and each unscaled weight pair within
+       2^-44·\|u\|·\|c\|. Directed hits whose intermediates leave the FP32
+       range (2·w_hit/D near 2^-143 and 2^142, c·c near 2^172, coordinates
+       from 2^-110 to 2^80, w_hit = 2^200, an edge low part of 2^-149 and a
+       curvature term that overflows or flushes) are checked for status, λ,
+       ``w_out``, ``γ_out`` and axis.
        ``γ_out`` must meet the top-level bound, κ must have the right sign on
        spheres hit from outside and inside, and the axis must be within 2^-10
        on slivers, ordinary triangles and needle UV maps (one coordinate 2^16
        to 2^30 times the others), against a double-double evaluation of B1
-       and B2 wherever float64 comes within 2^-12 of it. λ is not checked
-       there, and λ_minor only against λ (at most 4 levels below it). A third
+       and B2 wherever float64 comes within 2^-12 of it. Apart from the
+       directed range hits, λ is not checked there, and λ_minor only against
+       λ (at most 4 levels below it). A third
        testbench (``tb_krl_fp_sop``) checks ``res_o`` and ``res_lo_o`` of
        sixteen parameter sets of ``krl_fp_sop`` bit for bit against a model on
-       640-bit integers, with exact zeros, correct rounding and the bound for
+       4,160-bit integers, with exact zeros, correct rounding and the bound for
        products that lose bits checked from the exact sum.
    * - ``sfu``
      - log2, reciprocal and reciprocal square root against float64 within 2^-20

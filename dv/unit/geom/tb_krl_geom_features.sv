@@ -130,14 +130,14 @@ module tb_krl_geom_features #(
   logic [NumGroups-1:0][TagW-1:0] group_wr_tag;
   krl_cone_base_t pos_base;
   krl_cone_qdir_t pos_qdir;
-  fp32_t pos_f;
+  xf_t pos_f;
   krl_cone_aniso_t pos_aniso;
 
   logic attr_valid;
   krl_attr_in_t attr_in;
   krl_cone_base_t attr_base;
   krl_cone_qdir_t attr_qdir;
-  fp32_t attr_f;
+  xf_t attr_f;
   krl_cone_aniso_t attr_aniso;
   krl_sfu_req_t [AttrLanes-1:0] attr_sfu_req;
   krl_sfu_rsp_t [AttrLanes-1:0] attr_sfu_rsp;
@@ -1184,12 +1184,12 @@ module tb_krl_geom_features #(
     return dd_add(q, dd_of(-fp_to_real(in.pos[other][k])));
   endfunction
 
-  task automatic check_q(string name, fp32_t got, dd_t q);
+  task automatic check_q(string name, xf_t got, dd_t q);
     real err;
-    err = ulp_error(got, q);
+    err = xf_ulp_error(got, q);
     if (err > worst_q) worst_q = err;
-    if (got != dd_to_fp(q) && !(got[30:0] == '0 && dd_to_fp(q) == '0)) begin
-      fail($sformatf("%s %h, expected %h (%e)", name, got, dd_to_fp(q), q.hi));
+    if (got != dd_to_xf(q) && !(got[XfW-2:0] == '0 && dd_to_xf(q) == '0)) begin
+      fail($sformatf("%s %h, expected %h (%e)", name, got, dd_to_xf(q), q.hi));
     end
   endtask
 
@@ -1202,41 +1202,38 @@ module tb_krl_geom_features #(
     q_checked++;
   endtask
 
-  // F = w_hit / (D / 2) with D / 2 = e1.e1 + e2.e2 - e1.e2. Values near the ends of the FP32
-  // range are left out.
-  task automatic check_f(hit_t h, fp32_t got);
+  // F = w_hit / (D / 2) with D / 2 = e1.e1 + e2.e2 - e1.e2. w_hit is flushed below 2^-126,
+  // and values that float64 cannot hold are left out.
+  task automatic check_f(hit_t h, xf_t got);
     vec_t e1, e2;
     real half_d, w_hit, f, err;
     e1 = exact_edge(h.pos, 1);
     e2 = exact_edge(h.pos, 2);
     half_d = dot(e1, e1) + dot(e2, e2) - dot(e1, e2);
     w_hit = fp_to_real(h.pos.w) + fp_to_real(h.pos.gamma) * fp_to_real(h.pos.t);
-    if (half_d == 0.0 || w_hit == 0.0) begin
-      if (got[30:0] != '0) fail($sformatf("F %h for a zero w_hit or D", got));
+    if (half_d == 0.0 || abs_real(w_hit) < pow2(-126)) begin
+      if (got[XfW-2:0] != '0) fail($sformatf("F %h for a zero w_hit or D", got));
       f_checked++;
       return;
     end
     f = w_hit / half_d;
-    if (abs_real(f) < pow2(-100) || abs_real(f) > pow2(100)) begin
+    if (abs_real(f) < pow2(-1000) || abs_real(f) > pow2(1000)) begin
       f_left_out++;
       return;
     end
-    err = abs_real(fp_to_real(got) - f) / abs_real(f);
+    err = abs_real(xf_to_real(got) - f) / abs_real(f);
     if (err > worst_f) worst_f = err;
-    if (err > FTol) fail($sformatf("F %e, expected %e", fp_to_real(got), f));
+    if (err > FTol) fail($sformatf("F %e, expected %e", xf_to_real(got), f));
     f_checked++;
   endtask
 
-  // B1 = (d x e2).c and B2 = (e1 x d).c, both scaled by the power of two that brings the
-  // larger FP32 weight into [1, 2). Each high and low pair must be within 2^-44 |u| |c| of it.
-  // Weights that are zero must come out as zeros, and pairs whose larger weight leaves the FP32
-  // range are left out.
+  // B1 = (d x e2).c and B2 = (e1 x d).c, unscaled. Each high and low pair must be within
+  // 2^-44 |u| |c| of it. Weights that are zero must come out as zeros, and pairs that float64
+  // cannot hold are left out.
   task automatic check_weights(hit_t h, krl_cone_aniso_t got);
     dd_vec_t e1, e2, d, u, v, c;
     dd_t b1, b2;
-    logic [31:0] b1_fp, b2_fp;
-    int exp_max;
-    real scale, norm_c, err1, err2, tol1, tol2;
+    real norm_c, err1, err2, tol1, tol2;
     e1 = dd_edge(h.pos, 1);
     e2 = dd_edge(h.pos, 2);
     for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
@@ -1250,25 +1247,19 @@ module tb_krl_geom_features #(
       weight_checked++;
       return;
     end
-    b1_fp   = dd_to_fp(b1);
-    b2_fp   = dd_to_fp(b2);
-    exp_max = b1_fp[30:23] > b2_fp[30:23] ? int'(b1_fp[30:23]) : int'(b2_fp[30:23]);
-    if (exp_max == 0 || exp_max == 255) begin
+    if (abs_real(b1.hi) > pow2(1000) || abs_real(b2.hi) > pow2(1000)) begin
       weight_left_out++;
       return;
     end
-    scale  = pow2(int'(Fp32Bias) - exp_max);
     norm_c = 0.0;
     for (int k = 0; k < 3; k++) norm_c += c[k].hi * c[k].hi;
     norm_c = $sqrt(norm_c);
-    tol1 = WeightTol * $sqrt(u[0].hi * u[0].hi + u[1].hi * u[1].hi + u[2].hi * u[2].hi) * norm_c;
-    tol2 = WeightTol * $sqrt(v[0].hi * v[0].hi + v[1].hi * v[1].hi + v[2].hi * v[2].hi) * norm_c;
-    tol1 = tol1 * scale + pow2(-120);
-    tol2 = tol2 * scale + pow2(-120);
-    err1 = abs_real((fp_to_real(got.axis_b1) - b1.hi * scale) +
-                    (fp_to_real(got.axis_b1_lo) - b1.lo * scale));
-    err2 = abs_real((fp_to_real(got.axis_b2) - b2.hi * scale) +
-                    (fp_to_real(got.axis_b2_lo) - b2.lo * scale));
+    tol1   = WeightTol * $sqrt(u[0].hi * u[0].hi + u[1].hi * u[1].hi + u[2].hi * u[2].hi) * norm_c;
+    tol2   = WeightTol * $sqrt(v[0].hi * v[0].hi + v[1].hi * v[1].hi + v[2].hi * v[2].hi) * norm_c;
+    tol1   = tol1 + pow2(-1000);
+    tol2   = tol2 + pow2(-1000);
+    err1   = abs_real((xf_to_real(got.axis_b1) - b1.hi) + (xf_to_real(got.axis_b1_lo) - b1.lo));
+    err2   = abs_real((xf_to_real(got.axis_b2) - b2.hi) + (xf_to_real(got.axis_b2_lo) - b2.lo));
     if (err1 / tol1 > worst_weight) worst_weight = err1 / tol1;
     if (err2 / tol2 > worst_weight) worst_weight = err2 / tol2;
     if (err1 > tol1 || err2 > tol2) begin
@@ -1279,8 +1270,8 @@ module tb_krl_geom_features #(
            got.axis_b1_lo,
            got.axis_b2,
            got.axis_b2_lo,
-           (b1.hi + b1.lo) * scale,
-           (b2.hi + b2.lo) * scale
+           b1.hi + b1.lo,
+           b2.hi + b2.lo
            ));
     end
     weight_checked++;
@@ -1309,7 +1300,7 @@ module tb_krl_geom_features #(
 
   krl_cone_base_t  base_table [  2**TagW];
   krl_cone_qdir_t  qdir_table [  2**TagW];
-  fp32_t           f_table    [  2**TagW];
+  xf_t             f_table    [  2**TagW];
   krl_cone_aniso_t aniso_table[  2**TagW];
   longint          owner      [NumGroups] [2**TagW];
 
