@@ -52,6 +52,7 @@ module tb_krl_geom_features #(
 
   // Directed hits whose intermediates leave the FP32 range
   typedef enum int {
+    RangeCBeyond,
     RangeBelowF,
     RangeAboveF,
     RangeCcBeyond,
@@ -82,6 +83,7 @@ module tb_krl_geom_features #(
     real          axis_v;
     bit           lod;
     int           lod_code;
+    int           lod_minor_code;
     bit           w_out_inf;
   } range_expect_t;
 
@@ -383,7 +385,7 @@ module tb_krl_geom_features #(
 
   int unsigned range_next = 0;
 
-  // Cases b to e carry the inputs of the defect report and its float64 outputs. The others
+  // The first five cases carry the inputs of the defect report and its float64 outputs. The others
   // are built from powers of two, so their results follow by hand.
   function automatic void range_hit(inout hit_t h);
     range_expect_t x;
@@ -403,6 +405,37 @@ module tb_krl_geom_features #(
     };
     x = '{status: KrlStOk, gamma: GammaAny, default: 0};
     case (h.range_case)
+      RangeCBeyond: begin
+        // c near 2^142 from products that cancel at 2^241, gamma and p2z flushed as screened
+        h.pos.pos[0] = xyz(32'hff2aed5b, 32'h78837328, 32'hc8f8fe5d);
+        h.pos.pos[1] = xyz(32'h811c24b1, 32'hc6dea4d1, 32'h019830d4);
+        h.pos.pos[2] = xyz(32'h3af955f5, 32'hbed2c04b, 32'h80000000);
+        h.pos.dir = xyz(32'hf8f2bfb2, 32'h803e51d2, 32'h641caf46);
+        h.pos.w = 32'h6761bf6f;
+        h.pos.t = 32'h410ce20d;
+        h.rec = record_of(
+            {
+              32'hf9f8eaa9,
+              32'h29c16576,
+              32'hae303b76,
+              32'h0022a18a,
+              32'h08989d69,
+              32'h0d4b6f70,
+              32'he4891041,
+              32'h86ac0990,
+              32'h475ccee6
+            }
+        );
+        x.gamma = GammaNear;
+        x.gamma_value = -1.72818e-15;
+        x.gamma_tol = 1.96065e-19 + 1.0e-20;
+        x.lod = 1'b1;
+        x.lod_code = 1273;
+        x.lod_minor_code = 249;
+        x.axis = 1'b1;
+        x.axis_u = -1.0;
+        x.axis_v = 0.0;
+      end
       RangeBelowF: begin
         // 2 w_hit / D near 2^-143
         h.pos.pos[0] = xyz(32'h589b035e, 32'h5b030fc3, 32'hdb302867);
@@ -533,6 +566,7 @@ module tb_krl_geom_features #(
         x.gamma = GammaExact;
         x.lod = 1'b1;
         x.lod_code = 15 * 256;
+        x.lod_minor_code = 15 * 256;
         x.w_out_inf = 1'b1;
         x.axis = 1'b1;
         x.axis_u = 1.0;
@@ -971,7 +1005,11 @@ module tb_krl_geom_features #(
     if (x.lod && (int'(r.lod) > x.lod_code + 1 || int'(r.lod) < x.lod_code - 1)) begin
       fail($sformatf("%s: lod %h, expected %h", name, r.lod, 14'(x.lod_code)));
     end
-    if (x.lod && EnAniso && r.lod_minor != r.lod) fail($sformatf("%s: lod_minor", name));
+    if (x.lod && EnAniso && (int'(r.lod_minor) > x.lod_minor_code + 1 ||
+                             int'(r.lod_minor) < x.lod_minor_code - 1)) begin
+      fail($sformatf("%s: lod_minor %h, expected %h", name, r.lod_minor, 14'(x.lod_minor_code)));
+    end
+    if (x.lod && !EnAniso && r.lod_minor != r.lod) fail($sformatf("%s: lod_minor", name));
     if (!h.secondary) begin
       if (r.gamma_out != '0 || r.w_out != '0) fail($sformatf("%s: cone not cleared", name));
     end else begin
