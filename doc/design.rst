@@ -333,7 +333,7 @@ pairs, comes out as a few units of u below zero. Products that do not pair
 up can do the same whenever their lost parts add up to whole units. The
 first window cannot tell an exact zero from a sum a fraction of a unit away,
 so stage 3 sums both windows side by side and counts the lost products of
-each, and stage 5 picks the result next to the leading-zero counts. For
+each, and stage 5 picks the window that goes on to the shared normalizer. For
 example, the triangle (2^-110, 0, 0), (2^80, 2^80, 0), (2^81, 2^81, 0) has
 c = (0, 0, −2^-30). The products of the high parts of c_z cancel at 2^161,
 while −2^-29 and 2^-30 lie 190 binades below them. The deep second window

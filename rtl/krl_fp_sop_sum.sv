@@ -3,9 +3,9 @@
 // We take the registered partial products and exponent sums of every term from
 // krl_fp_sop_term, form the exact products and shift each one below the largest
 // exponent in a window of WinW bits, and a second window sums the same products modulo its
-// width, placed just above the bits that the first one drops. Both are compressed, added and
-// normalized side by side, and stage 5 takes the second one when the first cancels to its
-// zero band. The chosen sum is rounded once, and with HasLow set stages 6 and 7 round the
+// width, placed just above the bits that the first one drops. Both are compressed and added
+// side by side, and stage 5 passes the second one to the normalizer when the first cancels to
+// its zero band. The chosen sum is rounded once, and with HasLow set stages 6 and 7 round the
 // residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
@@ -288,49 +288,55 @@ module krl_fp_sop_sum
     s4_offset_q <= s3_offset_q;
   end
 
-  // Stage 5: normalize, zero bands and choice of window
+  // Stage 5: zero bands, choice of window and normalize
   // Each product that lost bits was floored, so k of them leave the exact sum up to k window
   // units above the window sum. A negative window sum within k - 1 units of zero can thus
   // hide an exact zero, and every such sum is in the zero band. A magnitude of 0 already
   // covers the sums 0 and -1.
   logic [NumWindows-1:0] near_zero, in_band;
-  logic [AbsCountW-1:0] mag_zeros[NumWindows];
-  logic [AbsW-1:0] norm[NumWindows];
-  krl_fp_exp_t norm_exp[NumWindows];
+  logic cancel;
 
-  for (genvar w = 0; w < NumWindows; w++) begin : g_normalize
-    krl_fp_lzc #(
-        .Width(AbsW)
-    ) u_mag_lzc (
-        .in_i   (s4_mag_q[w]),
-        .count_o(mag_zeros[w])
-    );
-  end
-
-  // Bit 0 of a window anchored at exponent sum e weighs
-  // 2^(e - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
       near_zero[w] = s4_sign_q[w] && s4_sticky_q[w] && s4_mag_q[w][AbsW-1:CountW] == '0
           && s4_mag_q[w][CountW-1:0] < s4_zero_span_q[w];
       in_band[w] = s4_mag_q[w] == '0 || near_zero[w];
-      norm[w] = s4_mag_q[w] << mag_zeros[w];
-      norm_exp[w] = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1)
-                  - krl_fp_exp_t'(mag_zeros[w]) - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
-                  + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
     end
-    norm_exp[Second] += s4_offset_q;
+    cancel = s4_sticky_q[First] && in_band[First];
+  end
+
+  // The window is chosen before the normalizer, so that both share it.
+  logic [AbsW-1:0] chosen_mag, norm;
+  logic [AbsCountW-1:0] mag_zeros;
+  krl_fp_exp_t norm_exp;
+
+  assign chosen_mag = cancel ? s4_mag_q[Second] : s4_mag_q[First];
+
+  krl_fp_lzc #(
+      .Width(AbsW)
+  ) u_mag_lzc (
+      .in_i   (chosen_mag),
+      .count_o(mag_zeros)
+  );
+
+  // Bit 0 of a window anchored at exponent sum e weighs
+  // 2^(e - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
+  always_comb begin
+    norm = chosen_mag << mag_zeros;
+    norm_exp = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1) - krl_fp_exp_t'(mag_zeros)
+             - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias) + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
+    if (cancel) begin
+      norm_exp += s4_offset_q;
+    end
   end
 
   // A deep second window holds only the lost bits, and the whole units that the products
   // kept in the first window add up to the first sum plus one for each negative lost product.
   // When those units are not zero they are the result, because the lost bits stay below a
-  // quarter of their ulp.
+  // quarter of their ulp, and the second window's sum becomes the low part.
   logic [CountW:0] whole, whole_mag;
   logic [CountW-1:0] whole_top;
-  logic use_second, use_whole;
-  logic [AbsW-1:0] whole_norm;
-  krl_fp_exp_t whole_exp;
+  logic use_whole;
 
   always_comb begin
     whole = (CountW + 1)'(s4_negative_lost_q)
@@ -342,54 +348,52 @@ module krl_fp_sop_sum
         whole_top = CountW'(b);
       end
     end
-    whole_norm = {
-      whole_mag[CountW-1:0] << (CountW'(CountW - 1) - whole_top), {(AbsW - CountW) {1'b0}}
-    };
-    whole_exp = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(whole_top) - krl_fp_exp_t'(WinW)
-              - krl_fp_exp_t'(XfBias) + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
-    use_whole = s4_sticky_q[First] && in_band[First] && s4_deep_q && whole != '0;
-    use_second = s4_sticky_q[First] && in_band[First] && !use_whole;
+    use_whole = cancel && s4_deep_q && whole != '0;
   end
 
   logic [AbsW-1:0] s5_norm_q;
-  krl_fp_exp_t s5_exp_q;
+  krl_fp_exp_t s5_exp_q, s5_whole_exp_q;
   logic s5_sign_q, s5_sticky_q, s5_zero_q;
+  logic [CountW-1:0] s5_whole_mant_q;
+  logic s5_whole_q, s5_whole_sign_q;
 
   always_ff @(posedge clk_i) begin
-    if (use_whole) begin
-      s5_norm_q   <= whole_norm;
-      s5_exp_q    <= whole_exp;
-      s5_sign_q   <= whole[CountW];
-      s5_sticky_q <= 1'b0;
-      s5_zero_q   <= 1'b0;
-    end else if (use_second) begin
-      s5_norm_q   <= norm[Second];
-      s5_exp_q    <= norm_exp[Second];
+    s5_norm_q <= norm;
+    s5_exp_q  <= norm_exp;
+    if (cancel) begin
       s5_sign_q   <= s4_sign_q[Second];
       s5_sticky_q <= s4_sticky_q[Second];
-      s5_zero_q   <= in_band[Second];
+      s5_zero_q   <= in_band[Second] && !use_whole;
     end else begin
-      s5_norm_q   <= norm[First];
-      s5_exp_q    <= norm_exp[First];
       s5_sign_q   <= s4_sign_q[First];
       s5_sticky_q <= s4_sticky_q[First];
       s5_zero_q   <= in_band[First];
     end
+    s5_whole_q <= use_whole;
+    s5_whole_sign_q <= whole[CountW];
+    s5_whole_mant_q <= whole_mag[CountW-1:0] << (CountW'(CountW - 1) - whole_top);
+    s5_whole_exp_q <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(whole_top)
+                    - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
+                    + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
   end
 
   // Stage 6: round and pack
   logic [XfMantW-1:0] mant;
   logic guard, sticky;
-  xf_t result;
+  xf_t rounded, result;
 
   always_comb begin
-    mant   = s5_norm_q[AbsW-1-:XfMantW];
-    guard  = s5_norm_q[AbsW-1-XfMantW];
+    mant = s5_norm_q[AbsW-1-:XfMantW];
+    guard = s5_norm_q[AbsW-1-XfMantW];
     sticky = (|s5_norm_q[AbsW-2-XfMantW:0]) || s5_sticky_q;
-    if (s5_zero_q) begin
+    rounded = xf_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
+    if (s5_whole_q) begin
+      result = xf_round_pack(s5_whole_sign_q, s5_whole_exp_q,
+                             {s5_whole_mant_q, (XfMantW - CountW)'(0)}, 1'b0, 1'b0);
+    end else if (s5_zero_q) begin
       result = '0;
     end else begin
-      result = xf_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
+      result = rounded;
     end
   end
 
@@ -407,27 +411,12 @@ module krl_fp_sop_sum
     localparam int unsigned LowCountW = $clog2(LowW + 1);
     localparam int unsigned RoundW = LowW + 2;
 
-    logic [AbsCountW-1:0] chosen_zeros;
     logic [LowW-1:0] s5_fraction_q;
-
-    assign chosen_zeros = use_second ? mag_zeros[Second] : mag_zeros[First];
-
-    always_ff @(posedge clk_i) begin
-      s5_fraction_q <= ~(LowW'('1) << chosen_zeros);
-    end
-
-    // A whole-unit result is exact, and its residual is the second window's sum.
-    logic [AbsW-1:0] s5_second_norm_q;
-    krl_fp_exp_t s5_second_exp_q;
-    logic s5_second_sign_q, s5_second_sticky_q, s5_second_zero_q, s5_whole_q;
+    logic s5_second_zero_q;
 
     always_ff @(posedge clk_i) begin
-      s5_second_norm_q   <= norm[Second];
-      s5_second_exp_q    <= norm_exp[Second];
-      s5_second_sign_q   <= s4_sign_q[Second];
-      s5_second_sticky_q <= s4_sticky_q[Second];
-      s5_second_zero_q   <= in_band[Second];
-      s5_whole_q         <= use_whole;
+      s5_fraction_q <= ~(LowW'('1) << mag_zeros);
+      s5_second_zero_q <= in_band[Second];
     end
 
     logic [LowW-1:0] below, residual;
@@ -445,17 +434,7 @@ module krl_fp_sop_sum
       end else begin
         residual = -below;
       end
-      if (s5_second_zero_q) begin
-        second = '0;
-      end else begin
-        second = xf_round_pack(
-          s5_second_sign_q,
-          s5_second_exp_q,
-          s5_second_norm_q[AbsW-1-:XfMantW],
-          s5_second_norm_q[AbsW-1-XfMantW],
-          (|s5_second_norm_q[AbsW-2-XfMantW:0]) || s5_second_sticky_q
-        );
-      end
+      second = s5_second_zero_q ? '0 : rounded;
     end
 
     krl_fp_lzc #(
