@@ -299,11 +299,11 @@ above a reference place. That place is u when the highest product that lost
 bits has the top of its 48-bit field at most c + 26 places below u. The
 window then continues the first one downward, and its sum S2 is E floored
 product by product to u2. When that product lies deeper, the reference is the
-top of its field, and the window holds
-only what the products lost in the first window. The whole units that they
-kept add up to W = S + u·(negative products that lost bits). A nonzero W is
-the result, exact, with the second window's sum as its low part, because the
-lost bits stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
+top of its field, and the window holds only what the products lost in the
+first window. The whole units that they kept add up to W = S + m·u, where m
+counts the negative products that lost bits. A nonzero W is the result,
+exact, with the second window's sum as its low part, because the lost bits
+stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
 With k2 products losing bits below u2, S2 gives the results by the first
 table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
 in its own zero band returns +0 on both outputs.
