@@ -387,11 +387,11 @@ above a reference place. That place is u when the highest product that lost
 bits has the top of its 48-bit field at most c + 26 places below u. The
 window then continues the first one downward, and its sum S2 is E floored
 product by product to u2. When that product lies deeper, the reference is the
-top of its field, and the window holds
-only what the products lost in the first window. The whole units that they
-kept add up to W = S + u·(negative products that lost bits). A nonzero W is
-the result, exact, with the second window's sum as its low part, because the
-lost bits stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
+top of its field, and the window holds only what the products lost in the
+first window. The whole units that they kept add up to W = S + m·u, where m
+counts the negative products that lost bits. A nonzero W is the result,
+exact, with the second window's sum as its low part, because the lost bits
+stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
 With k2 products losing bits below u2, S2 gives the results by the first
 table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
 in its own zero band returns +0 on both outputs.
@@ -421,7 +421,7 @@ pairs, comes out as a few units of u below zero. Products that do not pair
 up can do the same whenever their lost parts add up to whole units. The
 first window cannot tell an exact zero from a sum a fraction of a unit away,
 so stage 3 sums both windows side by side and counts the lost products of
-each, and stage 5 picks the result next to the leading-zero counts. For
+each, and stage 5 picks the window that goes on to the shared normalizer. For
 example, the triangle (2^-110, 0, 0), (2^80, 2^80, 0), (2^81, 2^81, 0) has
 c = (0, 0, −2^-30). The products of the high parts of c_z cancel at 2^161,
 while −2^-29 and 2^-30 lie 190 binades below them. The deep second window
