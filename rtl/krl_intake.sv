@@ -153,7 +153,10 @@ module krl_intake
   logic        [NumTags-1:0] dispatched_q;
   logic        [NumTags-1:0] fetch_err_q;
   logic        [NumTags-1:0] desc_err_q;
+  logic        [NumTags-1:0] screened_q;
+  logic        [NumTags-1:0] error_vec;
   logic        [NumTags-1:0] fill_released_q;
+  logic        [NumTags-1:0] late_class;
   logic        [NumTags-1:0] ready;
 
   logic                      report_valid_q;
@@ -295,6 +298,7 @@ module krl_intake
       dispatched_q <= '0;
       fetch_err_q  <= '0;
       desc_err_q   <= '0;
+      screened_q   <= '0;
     end else begin
       allocated_q  <= (allocated_q & ~free_vec) | alloc_vec;
       pos_ok_q     <= (pos_ok_q & ~clear_vec) | pos_vec;
@@ -303,6 +307,7 @@ module krl_intake
       dispatched_q <= (dispatched_q & ~clear_vec) | disp_vec;
       fetch_err_q  <= (fetch_err_q & ~clear_vec) | (attr_vec & {NumTags{attr_done_err_i}});
       desc_err_q   <= (desc_err_q & ~clear_vec) | (desc_resolved_i & desc_error_i);
+      screened_q   <= (screened_q & ~clear_vec) | error_alloc_vec;
     end
   end
 
@@ -336,6 +341,13 @@ module krl_intake
     end
   end
 
+  // A hit with an error status has no latency bound to meet, so it waits
+  // with the fill class and never holds back a hit that has one. The record
+  // event of the pick cycle itself counts, as in the ready rule.
+  assign error_vec = screened_q | fetch_err_q | desc_err_q
+      | (attr_vec & {NumTags{attr_done_err_i}});
+  assign late_class = fill_released_q | error_vec;
+
   // Dispatch pick
   krl_dispatch #(
       .NumTags (NumTags),
@@ -346,7 +358,7 @@ module krl_intake
       .phase_i       (phase_i),
       .ready_i       (ready),
       .head_i        (warp_head_i),
-      .fill_i        (fill_released_q),
+      .fill_i        (late_class),
       .report_valid_i(report_valid_q),
       .report_tag_i  (report_tag_q),
       .disp_valid_o  (disp_valid_o),

@@ -28,6 +28,9 @@ module tb_krl_intake;
   localparam int BurstHeads = 31;
   localparam int BurstFillCycle = 150;
   localparam int BurstRecordLag = 6;
+  localparam int StreamHits = 120;
+  localparam int StreamRead = 60;
+  localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
   localparam logic [30:0] MagMinNormal = 31'h0080_0000;
@@ -257,6 +260,7 @@ module tb_krl_intake;
   int           burst_sent;
   int           burst_tag;
   int           burst_left;
+  int           stream_wait;
   bit           exp_disp_valid;
   int           exp_disp_tag;
   bit           exp_info_valid;
@@ -463,6 +467,7 @@ module tb_krl_intake;
     burst_sent = 0;
     burst_tag = Never;
     burst_left = Never;
+    stream_wait = Never;
     exp_disp_valid = 1'b0;
     exp_info_valid = 1'b0;
     rob_ptr = 0;
@@ -475,7 +480,7 @@ module tb_krl_intake;
   task automatic drive_reset();
     krl_hit_req_t req;
     req = draw_request();
-    if (cfg.name == "fill burst") begin
+    if (cfg.name == "fill burst" || cfg.name == "screened stream") begin
       req.warp   = '0;
       burst_sent = 1;
     end
@@ -580,6 +585,10 @@ module tb_krl_intake;
         fetch_pending[$].err = draw(0, 99) < cfg.fetch_err_pct;
         if (cfg.name == "fill burst" && entry.warp == WarpW'(BurstHeads)) begin
           fetch_pending[$].due = cyc - test_cyc + BurstFillCycle + BurstRecordLag;
+          burst_tag = entry.tag;
+        end
+        if (cfg.name == "screened stream" && entry.warp == '0) begin
+          fetch_pending[$].due = cyc + StreamRead;
           burst_tag = entry.tag;
         end
       end
@@ -712,6 +721,14 @@ module tb_krl_intake;
       if (cfg.name == "fill burst" && t == burst_tag) begin
         check_burst_head(t);
       end
+      if (cfg.name == "screened stream" && t == burst_tag) begin
+        stream_wait = cyc - tm[t].rec_cyc;
+        burst_tag   = Never;
+        if (stream_wait > IdleLatencyBound + 2) begin
+          fail($sformatf(
+               "cached head left %0d cycles after its record, behind screened hits", stream_wait));
+        end
+      end
     end
 
     // Dispatch info
@@ -740,7 +757,7 @@ module tb_krl_intake;
   // Pick model, every cycle
   // A head outside the fill class whose position report came in the
   // cycle before an odd cycle, and which was not a ready head before, is
-  // picked at once. Other ready heads outside the fill class queue in the
+  // picked at once. Hits with an error status join the fill class. Other ready heads outside the fill class queue in the
   // order they became ready heads. Of those that appear in one cycle, or are
   // still waiting to enter, the lowest and highest tags enter each cycle. Fill
   // heads wait round-robin until no other head is waiting, or until FillShare
@@ -764,7 +781,8 @@ module tb_krl_intake;
     for (int t = 0; t < NumTags; t++) begin
       ready[t] = pickable(t, cyc);
       if (ready[t]) count++;
-      fill_heads[t] = ready[t] && warp_head[t] && tm[t].fill;
+      fill_heads[t] = ready[t] && warp_head[t] &&
+          (tm[t].fill || !tm[t].ok || tm[t].fetch_err || tm[t].desc_err);
     end
     heads  = ready & warp_head;
     report = Never;
@@ -887,6 +905,14 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= BurstHeads;
         hit_req <= req;
         if (burst_sent <= BurstHeads) burst_sent++;
+      end else if (cfg.name == "screened stream") begin
+        krl_hit_req_t req;
+        req = draw_request();
+        req.warp = WarpW'(1 + (burst_sent - 1) % (NumWarps - 1));
+        req.w = QuietNan;
+        hit_req_valid <= burst_sent <= StreamHits;
+        hit_req <= req;
+        if (burst_sent <= StreamHits) burst_sent++;
       end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
@@ -1072,6 +1098,7 @@ module tb_krl_intake;
     tests.push_back('{"throughput", 6000, 1, 100, 100, 0, 30, 60, 0, 1, 6, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 0, 3, 4, 30, 30});
     tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"screened stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
@@ -1101,6 +1128,10 @@ module tb_krl_intake;
         if (burst_left == Never) fail("cached head behind the burst never left");
         $display("  cached head left with %0d of %0d released heads waiting", burst_left,
                  BurstHeads);
+      end
+      if (cfg.name == "screened stream") begin
+        if (stream_wait == Never) fail("cached head in the screened stream never left");
+        $display("  cached head left %0d cycles after its record", stream_wait);
       end
     end
 
