@@ -1,17 +1,20 @@
 // Ready-tag pick for dispatch
 //
 // On odd cycles we pick one ready tag and register it, and issue it on the
-// following even cycle. A warp head made ready by its position report in the
-// cycle before the pick (report head) goes first, because it has the least
-// slack of any hit. Other ready heads go oldest first through a queue that
-// takes up to two new heads a cycle, and the heads that a descriptor fill made
-// ready (fill heads) wait behind them, round-robin, with one pick after
-// FillShare picks of other heads in a row. With no ready head we take any
-// ready tag from a rotating pointer.
+// following even cycle. Every prompt head carries a key, the pick slot in
+// which it first had its record, descriptor and head status, and the pick
+// takes the earliest key of three candidates: the queue front, the head made
+// ready by its position report in the cycle before the pick (report head) and
+// a report head held from an earlier pick. Other new heads enter the queue, up
+// to two a cycle. Fill heads wait behind them, round-robin, with one pick after
+// FillShare prompt picks unless the prompt head is at its last slot. With no
+// ready head we take any ready tag from a rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
     parameter int unsigned FillShare = 4,
+    parameter int unsigned KeyW = 8,
+    parameter int unsigned SlackSlots = 3,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1,
     localparam int unsigned CountW = $clog2(MaxHeads + 1),
@@ -23,6 +26,8 @@ module krl_dispatch #(
     input  logic [NumTags-1:0] ready_i,
     input  logic [NumTags-1:0] head_i,
     input  logic [NumTags-1:0] fill_i,
+    input  logic [   KeyW-1:0] slot_i,
+    input  logic [   KeyW-1:0] key_i         [NumTags],
     input  logic               report_valid_i,
     input  logic [   TagW-1:0] report_tag_i,
     output logic               disp_valid_o,
@@ -44,13 +49,31 @@ module krl_dispatch #(
   logic               second_found;
 
   logic [   TagW-1:0] queue_q         [MaxHeads];
+  logic [   KeyW-1:0] queue_key_q     [MaxHeads];
   logic [  SlotW-1:0] read_slot_q;
   logic [  SlotW-1:0] write_slot_q;
   logic [  SlotW-1:0] write_slot_next;
   logic [ CountW-1:0] count_q;
   logic               queue_empty;
 
+  logic               hold_valid_q;
+  logic [   TagW-1:0] hold_tag_q;
+  logic [   KeyW-1:0] hold_key_q;
+  logic [   KeyW-1:0] report_key;
+  logic [   TagW-1:0] front_tag;
+  logic [   KeyW-1:0] front_key;
+  logic               hold_wins;
+  logic               report_wins;
+  logic               front_wins;
+  logic               prompt_found;
+  logic [   KeyW-1:0] prompt_key;
+  logic [   KeyW-1:0] prompt_age;
+  logic               no_slack;
+  logic               report_held;
+  logic [NumTags-1:0] hold_vec;
+
   logic               pick_phase;
+  logic               pick_hold;
   logic               pick_report;
   logic               pick_rest;
   logic               pick_queue;
@@ -82,6 +105,7 @@ module krl_dispatch #(
   // position report. Outside a pick cycle the tag is left to the new heads.
   assign report_head = phase_i && report_valid_i && head_i[report_tag_i] && ready_i[report_tag_i]
       && !fill_i[report_tag_i] && !seen_q[report_tag_i];
+  assign report_key = key_i[report_tag_i];
 
   always_comb begin
     report_vec = '0;
@@ -133,29 +157,95 @@ module krl_dispatch #(
       .index_o(any_tag)
   );
 
+  // Earliest key of the hold, the report head and the queue front
+  // Keys wrap, so we compare their difference as a signed number. Ties go to
+  // the hold, then to the report head.
+  function automatic logic earlier(input logic [KeyW-1:0] a, input logic [KeyW-1:0] b);
+    logic [KeyW-1:0] diff;
+    diff = a - b;
+    return diff[KeyW-1];
+  endfunction
+
+  assign queue_empty = count_q == '0;
+  assign front_tag = queue_q[read_slot_q];
+  assign front_key = queue_key_q[read_slot_q];
+
+  assign hold_wins = hold_valid_q && !(report_head && earlier(
+      report_key, hold_key_q
+  )) && (queue_empty || !earlier(
+      front_key, hold_key_q
+  ));
+  assign report_wins = report_head && !hold_wins && (queue_empty || !earlier(
+      front_key, report_key
+  ));
+  assign front_wins = !queue_empty && !hold_wins && !report_wins;
+  assign prompt_found = hold_valid_q || report_head || !queue_empty;
+
+  always_comb begin
+    prompt_key = front_key;
+    if (hold_wins) begin
+      prompt_key = hold_key_q;
+    end else if (report_wins) begin
+      prompt_key = report_key;
+    end
+  end
+
+  // A prompt head at or past its last slot keeps the pick from the fill class
+  assign prompt_age = slot_i - prompt_key;
+  assign no_slack = prompt_found && 32'(prompt_age) >= SlackSlots;
+
   // Pick on odd cycles, issue on even ones
   // A fill pick counts as a rotating pick, so pick_any covers both pointers.
-  assign pick_phase  = phase_i;
-  assign pick_report = report_head;
-  assign pick_rest   = pick_phase && !pick_report;
-  assign queue_empty = count_q == '0;
-  assign fill_due    = share_q == ShareW'(FillShare);
-  assign pick_fill   = pick_rest && fill_found && (fill_due || (queue_empty && !first_found));
-  assign pick_queue  = pick_rest && !queue_empty && !pick_fill;
-  assign pick_new    = pick_rest && queue_empty && first_found && !pick_fill;
-  assign pick_any    = pick_fill || (pick_rest && queue_empty && !first_found && any_found);
-  assign pop         = pick_queue;
+  assign pick_phase = phase_i;
+  assign fill_due = share_q == ShareW'(FillShare);
+  assign pick_fill   = pick_phase && fill_found
+      && ((fill_due && !no_slack) || (!prompt_found && !first_found));
+  assign pick_rest = pick_phase && !pick_fill;
+  assign pick_hold = pick_rest && hold_wins;
+  assign pick_report = pick_rest && report_wins;
+  assign pick_queue = pick_rest && front_wins;
+  assign pick_new = pick_rest && !prompt_found && first_found;
+  assign pick_any = pick_fill || (pick_rest && !prompt_found && !first_found && any_found);
+  assign pop = pick_queue;
 
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
     pick_tag_d   = pick_fill ? fill_tag : any_tag;
-    if (pick_report) begin
+    if (pick_hold) begin
+      pick_valid_d = 1'b1;
+      pick_tag_d   = hold_tag_q;
+    end else if (pick_report) begin
       pick_valid_d = 1'b1;
       pick_tag_d   = report_tag_i;
     end else if (pick_queue) begin
-      pick_tag_d = queue_q[read_slot_q];
+      pick_tag_d = front_tag;
     end else if (pick_new) begin
       pick_tag_d = first_tag;
+    end
+  end
+
+  // Hold
+  // A report head that loses the pick waits in the hold if it is free or
+  // freed by this pick. Otherwise it stays unseen and enters the queue in the
+  // next cycle with its key.
+  assign report_held = report_head && !pick_report && (!hold_valid_q || pick_hold);
+
+  always_comb begin
+    hold_vec = '0;
+    hold_vec[report_tag_i] = report_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_tag_q   <= '0;
+      hold_key_q   <= '0;
+    end else if (report_held) begin
+      hold_valid_q <= 1'b1;
+      hold_tag_q   <= report_tag_i;
+      hold_key_q   <= report_key;
+    end else if (pick_hold) begin
+      hold_valid_q <= 1'b0;
     end
   end
 
@@ -180,10 +270,12 @@ module krl_dispatch #(
 
   always_ff @(posedge clk_i) begin
     if (push_first) begin
-      queue_q[write_slot_q] <= push_first_tag;
+      queue_q[write_slot_q]     <= push_first_tag;
+      queue_key_q[write_slot_q] <= key_i[push_first_tag];
     end
     if (push_second) begin
-      queue_q[write_slot_next] <= last_tag;
+      queue_q[write_slot_next]     <= last_tag;
+      queue_key_q[write_slot_next] <= key_i[last_tag];
     end
   end
 
@@ -203,14 +295,13 @@ module krl_dispatch #(
         write_slot_q <= write_slot_next;
       end
       count_q <= count_q + CountW'(push_first) + CountW'(push_second) - CountW'(pop);
-      seen_q  <= (seen_q | push_vec | pick_vec) & ready_i;
+      seen_q  <= (seen_q | push_vec | pick_vec | hold_vec) & ready_i;
     end
   end
 
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
-  // arrives after a quiet spell never gets ahead of a waiting head at once. A
-  // report pick leaves the count alone.
+  // arrives after a quiet spell never gets ahead of a waiting head at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
@@ -230,7 +321,7 @@ module krl_dispatch #(
       end
       if (!fill_found || pick_fill) begin
         share_q <= '0;
-      end else if (pick_queue || pick_new) begin
+      end else if ((pick_hold || pick_report || pick_queue || pick_new) && !fill_due) begin
         share_q <= share_q + ShareW'(1);
       end
     end
@@ -245,27 +336,26 @@ module krl_dispatch #(
   logic [NumTags-1:0] disp_vec;
   logic [NumTags-1:0] disp_vec_q;
   logic [NumTags-1:0] queued_q;
-  logic [NumTags-1:0] passed_q;
-  logic [NumTags-1:0] older_heads;
-  logic               report_pick_q;
+  logic [NumTags-1:0] held_vec;
+  logic               fill_deferred;
+  logic               fill_deferred_q;
 
   always_comb begin
     disp_vec = '0;
     disp_vec[disp_tag_o] = disp_valid_o;
+    held_vec = '0;
+    held_vec[hold_tag_q] = hold_valid_q;
   end
 
   // Queue contents, and heads that newer heads may have overtaken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_ready_q  <= '0;
-      disp_vec_q    <= '0;
-      queued_q      <= '0;
-      passed_q      <= '0;
-      report_pick_q <= 1'b0;
+      head_ready_q <= '0;
+      disp_vec_q   <= '0;
+      queued_q     <= '0;
     end else begin
-      head_ready_q  <= head_ready;
-      disp_vec_q    <= disp_vec;
-      report_pick_q <= pick_report;
+      head_ready_q <= head_ready;
+      disp_vec_q   <= disp_vec;
       if (pop) begin
         queued_q[queue_q[read_slot_q]] <= 1'b0;
       end
@@ -275,7 +365,6 @@ module krl_dispatch #(
       if (push_second) begin
         queued_q[last_tag] <= 1'b1;
       end
-      passed_q <= (passed_q | (new_heads & ~push_vec & ~pick_vec)) & head_ready;
     end
   end
 
@@ -304,30 +393,50 @@ module krl_dispatch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & fill_i) == '0);
   fill_behind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_fill && (!queue_empty || first_found) |-> fill_due);
+    pick_fill && (prompt_found || first_found) |-> fill_due && !no_slack);
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_rest && fill_found && fill_due |-> pick_fill);
-  report_pick_a :
+    pick_phase && fill_found && fill_due && !no_slack |-> pick_fill);
+  report_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_phase && report_valid_i && head_ready[report_tag_i] && !fill_i[report_tag_i]
-      && !head_ready_q[report_tag_i] |-> pick_valid_d && pick_tag_d == report_tag_i);
+      && !head_ready_q[report_tag_i] |-> pick_report || report_held || hold_valid_q);
+  earliest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_hold || pick_report || pick_queue |->
+      !(hold_valid_q && earlier(
+      hold_key_q, prompt_key
+  )) && !(report_head && earlier(
+      report_key, prompt_key
+  )) && !(!queue_empty && earlier(
+      front_key, prompt_key
+  )));
+  hold_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_valid_q |-> head_ready[hold_tag_q] && !fill_i[hold_tag_q] && !queued_q[hold_tag_q]
+      && seen_q[hold_tag_q]);
+  key_past_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_valid_q && earlier(
+      slot_i, hold_key_q
+  )) && !(!queue_empty && earlier(
+      slot_i, front_key
+  )));
   queue_front_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !queue_empty |-> queued_q[queue_q[read_slot_q]]);
   seen_heads_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_phase |-> (head_ready & seen_q & ~queued_q) == '0);
+    pick_phase |-> (head_ready & seen_q & ~queued_q & ~held_vec) == '0);
 
   // Cycles each tag has waited as a ready head
   // A head left behind in the new-head set can be overtaken by newer heads,
   // so we allow half as many picks again as there are other heads, and one
   // fill pick per FillShare head picks. A fill head can see every other tag
-  // picked ahead of it, each after at most FillShare other picks. The formal
-  // harness proves the fill bound, and a tighter one for other heads, at its
-  // small sizes. The two cycles of a report pick are not counted, because a
-  // steady stream of report heads holds every other tag for as long as it
-  // lasts.
+  // picked ahead of it, each after at most FillShare other picks. A fill pick
+  // given up to a prompt head at its last slot adds its two cycles to the
+  // fill bound, because a steady stream of such heads holds the fill class
+  // for as long as it lasts. The formal harness proves the fill bound, and a
+  // tighter one for other heads, at its small sizes.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
   localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
@@ -335,13 +444,24 @@ module krl_dispatch #(
 
   logic [HeadWaitW-1:0] wait_q[NumTags];
 
+  assign fill_deferred = pick_phase && fill_found && fill_due && no_slack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_deferred_q <= 1'b0;
+    end else begin
+      fill_deferred_q <= fill_deferred;
+    end
+  end
+
   for (genvar t = 0; t < NumTags; t++) begin : gen_head_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[t] <= '0;
       end else if (!head_ready[t] || disp_vec[t]) begin
         wait_q[t] <= '0;
-      end else if (!pick_report && !report_pick_q && 32'(wait_q[t]) <= FillWaitMax) begin
+      end else if (!(fill_i[t] && (fill_deferred || fill_deferred_q))
+          && 32'(wait_q[t]) <= FillWaitMax) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end
     end
@@ -352,17 +472,6 @@ module krl_dispatch #(
     fill_wait_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[t]) <= FillWaitMax);
   end
-
-  // Oldest first, except for heads overtaken in the new-head set
-  always_comb begin
-    for (int unsigned t = 0; t < NumTags; t++) begin
-      older_heads[t] = head_ready[t] && !fill_i[t] && !passed_q[t] && wait_q[t] > wait_q[pick_tag_d];
-    end
-  end
-
-  head_oldest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pick_queue || pick_new) |-> older_heads == '0);
 `endif
 
 endmodule

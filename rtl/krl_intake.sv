@@ -348,10 +348,58 @@ module krl_intake
       | (attr_vec & {NumTags{attr_done_err_i}});
   assign late_class = fill_released_q | error_vec;
 
+  // Pick keys
+  // The slot count advances after every pick cycle. A tag's key is the slot
+  // in which it first had its record, descriptor and head status, before or
+  // with its position report. A response leaves attr_end + 5 cycles after its
+  // pick and the record is in one cycle after RLAST, so a hit under the
+  // latency limit of the specification (40 cycles beyond the read) may be
+  // picked up to SlackSlots slots after its key.
+  localparam int unsigned LatencyLimit = 40;
+  localparam int unsigned SlackSlots = (LatencyLimit - Sched.attr_end - 7) / 2;
+  localparam int unsigned KeyW = 8;
+
+  logic [NumTags-1:0] key_event;
+  logic [NumTags-1:0] keyed_q;
+  logic [   KeyW-1:0] slot_q;
+  logic [   KeyW-1:0] key_q   [NumTags];
+  logic [   KeyW-1:0] key_vec [NumTags];
+
+  assign key_event = allocated_q & ~dispatched_q & (rec_done_q | attr_vec) & desc_done_q
+      & warp_head_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= '0;
+      keyed_q <= '0;
+    end else begin
+      if (phase_i) begin
+        slot_q <= slot_q + KeyW'(1);
+      end
+      keyed_q <= (keyed_q & ~clear_vec) | key_event;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (key_event[t] && !keyed_q[t]) begin
+        key_q[t] <= slot_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      key_vec[t] = keyed_q[t] ? key_q[t] : slot_q;
+    end
+  end
+
   // Dispatch pick
   krl_dispatch #(
-      .NumTags (NumTags),
-      .MaxHeads((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags)
+      .NumTags   (NumTags),
+      .MaxHeads  ((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags),
+      .KeyW      (KeyW),
+      .SlackSlots(SlackSlots)
   ) u_dispatch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -359,6 +407,8 @@ module krl_intake
       .ready_i       (ready),
       .head_i        (warp_head_i),
       .fill_i        (late_class),
+      .slot_i        (slot_q),
+      .key_i         (key_vec),
       .report_valid_i(report_valid_q),
       .report_tag_i  (report_tag_q),
       .disp_valid_o  (disp_valid_o),

@@ -25,6 +25,11 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
+  // Pick slots of slack under the latency limit (40 cycles beyond the read):
+  // the record is in one cycle after RLAST and the response leaves attr_end +
+  // 5 cycles after the pick
+  localparam int SlackSlots = (40 - 7 - int'(Sched.attr_end)) / 2;
+  localparam int KeyMask = 255;
   localparam int BurstHeads = 31;
   localparam int BurstFillCycle = 150;
   localparam int BurstRecordLag = 6;
@@ -80,6 +85,8 @@ module tb_krl_intake;
     fp32_t           f;
     krl_cone_aniso_t aniso;
     bit              base_written;
+    bit              keyed;
+    int              key;
   } tag_model_t;
 
   // Position-phase events of one hit at fixed cycles
@@ -253,7 +260,13 @@ module tb_krl_intake;
   int           free_count;
   int           free_count_prev;
   int           head_queue         [                 $];
+  int           head_queue_key     [                 $];
   tag_vec_t     head_seen;
+  int           slot;
+  bit           hold_valid;
+  int           hold_tag;
+  int           hold_key;
+  int           stream_age_max;
   int           any_ptr;
   int           fill_ptr;
   int           share;
@@ -443,6 +456,8 @@ module tb_krl_intake;
     entry.f = '0;
     entry.aniso = '0;
     entry.base_written = 1'b0;
+    entry.keyed = 1'b0;
+    entry.key = 0;
     return entry;
   endfunction
 
@@ -460,7 +475,12 @@ module tb_krl_intake;
     free_count = NumTags;
     free_count_prev = NumTags;
     head_queue.delete();
+    head_queue_key.delete();
     head_seen = '0;
+    slot = 0;
+    hold_valid = 1'b0;
+    hold_tag = 0;
+    hold_key = 0;
     any_ptr = 0;
     fill_ptr = 0;
     share = 0;
@@ -468,6 +488,7 @@ module tb_krl_intake;
     burst_tag = Never;
     burst_left = Never;
     stream_wait = Never;
+    stream_age_max = 0;
     exp_disp_valid = 1'b0;
     exp_info_valid = 1'b0;
     rob_ptr = 0;
@@ -480,7 +501,7 @@ module tb_krl_intake;
   task automatic drive_reset();
     krl_hit_req_t req;
     req = draw_request();
-    if (cfg.name == "fill burst" || cfg.name == "screened stream") begin
+    if (cfg.name inside {"fill burst", "screened stream", "cached stream"}) begin
       req.warp   = '0;
       burst_sent = 1;
     end
@@ -587,7 +608,7 @@ module tb_krl_intake;
           fetch_pending[$].due = cyc - test_cyc + BurstFillCycle + BurstRecordLag;
           burst_tag = entry.tag;
         end
-        if (cfg.name == "screened stream" && entry.warp == '0) begin
+        if (cfg.name inside {"screened stream", "cached stream"} && entry.warp == '0) begin
           fetch_pending[$].due = cyc + StreamRead;
           burst_tag = entry.tag;
         end
@@ -721,10 +742,10 @@ module tb_krl_intake;
       if (cfg.name == "fill burst" && t == burst_tag) begin
         check_burst_head(t);
       end
-      if (cfg.name == "screened stream" && t == burst_tag) begin
+      if (cfg.name inside {"screened stream", "cached stream"} && t == burst_tag) begin
         stream_wait = cyc - tm[t].rec_cyc;
         burst_tag   = Never;
-        if (stream_wait > IdleLatencyBound + 2) begin
+        if (cfg.name == "screened stream" && stream_wait > IdleLatencyBound + 2) begin
           fail($sformatf(
                "cached head left %0d cycles after its record, behind screened hits", stream_wait));
         end
@@ -754,17 +775,26 @@ module tb_krl_intake;
     return Never;
   endfunction
 
+  // Wrap-safe order of two pick slots
+  function automatic bit key_before(int a, int b);
+    return ((a - b) & KeyMask) >= 128;
+  endfunction
+
   // Pick model, every cycle
-  // A head outside the fill class whose position report came in the
-  // cycle before an odd cycle, and which was not a ready head before, is
-  // picked at once. Hits with an error status join the fill class. Other ready heads outside the fill class queue in the
-  // order they became ready heads. Of those that appear in one cycle, or are
-  // still waiting to enter, the lowest and highest tags enter each cycle. Fill
-  // heads wait round-robin until no other head is waiting, or until FillShare
-  // other heads were picked in a row while one waited. Odd cycles pick the
-  // report head, else a fill head on its turn, else the queue front, else the
-  // lowest new head, which then leaves only the highest to enter, else any
-  // ready tag round-robin.
+  // Hits with an error status join the fill class. Every other head gets a
+  // key, the slot in which it first had its record, descriptor and head
+  // status. A head outside the fill class whose position report came in the
+  // cycle before an odd cycle, and which was not a ready head before, is a
+  // report head. Other ready heads outside the fill class queue in the order
+  // they became ready heads. Of those that appear in one cycle, or are still
+  // waiting to enter, the lowest and highest tags enter each cycle. Odd cycles
+  // take the earliest key of the held head, the report head and the queue
+  // front (ties in that order), else the lowest new head, which then leaves
+  // only the highest to enter, else any ready tag round-robin. Fill heads wait
+  // round-robin until no other head is waiting, or until FillShare other heads
+  // were picked in a row while one waited, and then still give way to a head
+  // that has used up its slack. A report head that loses waits in the hold if
+  // it is free after the pick, and else enters the queue in the next cycle.
   task automatic model_pick();
     bit [NumTags-1:0] ready;
     bit [NumTags-1:0] heads;
@@ -773,8 +803,16 @@ module tb_krl_intake;
     int new_tags[$];
     int pick;
     int report;
+    int report_key;
     int count;
     bit fill_pick;
+    bit hold_wins;
+    bit report_wins;
+    bit front_wins;
+    bit prompt_found;
+    int prompt_key;
+    bit no_slack;
+    bit prompt_pick;
     ready = '0;
     fill_heads = '0;
     count = 0;
@@ -783,6 +821,14 @@ module tb_krl_intake;
       if (ready[t]) count++;
       fill_heads[t] = ready[t] && warp_head[t] &&
           (tm[t].fill || !tm[t].ok || tm[t].fetch_err || tm[t].desc_err);
+      if (!tm[t].keyed && tm[t].in_use && !tm[t].dispatched && warp_head[t] && is_done(
+              tm[t].desc_cyc, cyc - 1
+          ) && (is_done(
+              tm[t].rec_cyc, cyc - 1
+          ) || (tm[t].rec_cyc == cyc && tm[t].rec_by_attr))) begin
+        tm[t].keyed = 1'b1;
+        tm[t].key   = slot;
+      end
     end
     heads  = ready & warp_head;
     report = Never;
@@ -797,8 +843,21 @@ module tb_krl_intake;
       if (fresh[t]) new_tags.push_back(t);
     end
 
+    // Earliest key of the three candidates
+    report_key = (report != Never) ? tm[report].key : 0;
+    hold_wins = hold_valid && !(report != Never && key_before(report_key, hold_key)) &&
+        (head_queue.size() == 0 || !key_before(head_queue_key[0], hold_key));
+    report_wins = report != Never && !hold_wins &&
+        (head_queue.size() == 0 || !key_before(head_queue_key[0], report_key));
+    front_wins = head_queue.size() != 0 && !hold_wins && !report_wins;
+    prompt_found = hold_valid || report != Never || head_queue.size() != 0;
+    prompt_key = hold_wins ? hold_key : report_wins ? report_key :
+        (head_queue.size() != 0) ? head_queue_key[0] : 0;
+    no_slack = prompt_found && ((slot - prompt_key) & KeyMask) >= SlackSlots;
+
     pick = Never;
     fill_pick = 1'b0;
+    prompt_pick = 1'b0;
     if (phase) begin
       for (int t = 0; t < NumTags; t++) begin
         if (ready[t] && tm[t].ready_cyc == Never) begin
@@ -810,33 +869,54 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      if (report != Never) begin
-        pick = report;
-        report_picks++;
-      end else if (fill_heads != 0 &&
-                   (share == FillShare || (head_queue.size() == 0 && new_tags.size() == 0))) begin
+      if (fill_heads != 0 && ((share == FillShare && !no_slack) ||
+                              (!prompt_found && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
         fill_ptr = (pick + 1) % NumTags;
         fill_pick = 1'b1;
-      end else if (head_queue.size() != 0) begin
+      end else if (hold_wins) begin
+        pick = hold_tag;
+        prompt_pick = 1'b1;
+      end else if (report_wins) begin
+        pick = report;
+        prompt_pick = 1'b1;
+        report_picks++;
+      end else if (front_wins) begin
         pick = head_queue.pop_front();
-        share++;
+        void'(head_queue_key.pop_front());
+        prompt_pick = 1'b1;
       end else if (new_tags.size() != 0) begin
         pick = new_tags.pop_front();
-        share++;
+        prompt_pick = 1'b1;
       end else if (ready != 0) begin
         pick = rr_first(ready, any_ptr);
         any_ptr = (pick + 1) % NumTags;
+      end
+      if (prompt_pick && share < FillShare) share++;
+      if (prompt_pick && tm[pick].ok && cfg.name inside {"screened stream", "cached stream"}) begin
+        check_stream_pick(pick);
+      end
+
+      // Hold
+      if (report != Never && pick != report && (!hold_valid || (hold_wins && !fill_pick))) begin
+        hold_valid = 1'b1;
+        hold_tag = report;
+        hold_key = report_key;
+        head_seen[report] = 1'b1;
+      end else if (hold_wins && !fill_pick) begin
+        hold_valid = 1'b0;
       end
     end
     if (fill_heads == 0 || fill_pick) share = 0;
 
     if (new_tags.size() != 0 && !(pick != Never && fresh[pick])) begin
       head_queue.push_back(new_tags.pop_front());
+      head_queue_key.push_back(tm[head_queue[$]].keyed ? tm[head_queue[$]].key : slot);
       head_seen[head_queue[$]] = 1'b1;
     end
     if (new_tags.size() != 0) begin
       head_queue.push_back(new_tags.pop_back());
+      head_queue_key.push_back(tm[head_queue[$]].keyed ? tm[head_queue[$]].key : slot);
       head_seen[head_queue[$]] = 1'b1;
     end
     if (head_queue.size() > NumWarps) fail("head queue deeper than the warp count");
@@ -848,6 +928,7 @@ module tb_krl_intake;
       record_wait(pick, heads[pick]);
     end
     head_seen &= ready;
+    if (phase) slot = (slot + 1) & KeyMask;
   endtask
 
   // The cached head behind the burst must leave at the first pick after its
@@ -865,6 +946,17 @@ module tb_krl_intake;
     end
     if (left < BurstHeads - BurstRecordLag / 2 - 1) begin
       fail($sformatf("cached head left behind the burst, %0d released heads still waiting", left));
+    end
+  endtask
+
+  // In the stream tests every hit without an error status must be picked
+  // within its slack
+  task automatic check_stream_pick(int t);
+    int age;
+    age = (slot - tm[t].key) & KeyMask;
+    if (age > stream_age_max) stream_age_max = age;
+    if (age > SlackSlots) begin
+      fail($sformatf("tag %0d picked %0d slots after its key, over %0d", t, age, SlackSlots));
     end
   endtask
 
@@ -905,11 +997,11 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= BurstHeads;
         hit_req <= req;
         if (burst_sent <= BurstHeads) burst_sent++;
-      end else if (cfg.name == "screened stream") begin
+      end else if (cfg.name inside {"screened stream", "cached stream"}) begin
         krl_hit_req_t req;
         req = draw_request();
         req.warp = WarpW'(1 + (burst_sent - 1) % (NumWarps - 1));
-        req.w = QuietNan;
+        if (cfg.name == "screened stream") req.w = QuietNan;
         hit_req_valid <= burst_sent <= StreamHits;
         hit_req <= req;
         if (burst_sent <= StreamHits) burst_sent++;
@@ -922,10 +1014,12 @@ module tb_krl_intake;
     end
     lookup_ready <= draw(0, 99) < cfg.lookup_ready_pct;
 
-    // Fetch: one record per cycle, earliest due first
+    // Fetch: one record per cycle, earliest due first, and one every two
+    // cycles in the stream tests, where each record takes two beats
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
+          !(cfg.name inside {"screened stream", "cached stream"} && attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
       end
@@ -1099,6 +1193,7 @@ module tb_krl_intake;
     tests.push_back('{"drain", 6000, 1, 70, 90, 30, 20, 120, 5, 1, 40, 5, 0, 3, 4, 30, 30});
     tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"screened stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"cached stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
@@ -1129,9 +1224,11 @@ module tb_krl_intake;
         $display("  cached head left with %0d of %0d released heads waiting", burst_left,
                  BurstHeads);
       end
-      if (cfg.name == "screened stream") begin
-        if (stream_wait == Never) fail("cached head in the screened stream never left");
-        $display("  cached head left %0d cycles after its record", stream_wait);
+      if (cfg.name inside {"screened stream", "cached stream"}) begin
+        if (stream_wait == Never) fail("cached head in the stream never left");
+        $display(
+            "  cached head left %0d cycles after its record, latest pick %0d slots after a key",
+            stream_wait, stream_age_max);
       end
     end
 
