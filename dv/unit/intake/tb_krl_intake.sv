@@ -35,6 +35,9 @@ module tb_krl_intake;
   localparam int BurstRecordLag = 6;
   localparam int StreamHits = 120;
   localparam int StreamRead = 60;
+  localparam int StreamFill = 20;
+  localparam int LateFills = 8;
+  localparam int LateFillCycle = 40;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
@@ -297,6 +300,8 @@ module tb_krl_intake;
   int           throughput_accepts;
   int           throughput_cycles;
   int           report_picks;
+  int           hold_picks;
+  int           fill_deferrals;
   int           group_checks;
   int           reset_before_base;
 
@@ -501,7 +506,7 @@ module tb_krl_intake;
   task automatic drive_reset();
     krl_hit_req_t req;
     req = draw_request();
-    if (cfg.name inside {"fill burst", "screened stream", "cached stream"}) begin
+    if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream"}) begin
       req.warp   = '0;
       burst_sent = 1;
     end
@@ -581,6 +586,13 @@ module tb_krl_intake;
         desc_pending[$].err = draw(0, 99) < cfg.desc_err_pct;
         if (cfg.name == "fill burst" && hit_req.warp != WarpW'(BurstHeads)) begin
           desc_pending[$].due = cyc - test_cyc + BurstFillCycle;
+        end
+        if (cfg.name == "late stream" && hit_req.warp < WarpW'(LateFills)) begin
+          desc_pending[$].due = cyc - test_cyc + LateFillCycle;
+        end
+        // Every sixth hit of the cached stream waits for a fill
+        if (cfg.name == "cached stream" && accepts_test % 6 == 0) begin
+          desc_pending[$].due = cyc + StreamFill;
         end
       end
     end else if (lookup_valid) begin
@@ -869,6 +881,7 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
+      if (fill_heads != 0 && share == FillShare && no_slack) fill_deferrals++;
       if (fill_heads != 0 && ((share == FillShare && !no_slack) ||
                               (!prompt_found && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
@@ -877,6 +890,7 @@ module tb_krl_intake;
       end else if (hold_wins) begin
         pick = hold_tag;
         prompt_pick = 1'b1;
+        hold_picks++;
       end else if (report_wins) begin
         pick = report;
         prompt_pick = 1'b1;
@@ -997,10 +1011,14 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= BurstHeads;
         hit_req <= req;
         if (burst_sent <= BurstHeads) burst_sent++;
-      end else if (cfg.name inside {"screened stream", "cached stream"}) begin
+      end else if (cfg.name inside {"screened stream", "cached stream", "late stream"}) begin
         krl_hit_req_t req;
         req = draw_request();
         req.warp = WarpW'(1 + (burst_sent - 1) % (NumWarps - 1));
+        if (cfg.name == "late stream") begin
+          req.warp = WarpW'(burst_sent < LateFills ? burst_sent :
+                                LateFills + (burst_sent - LateFills) % (NumWarps - LateFills));
+        end
         if (cfg.name == "screened stream") req.w = QuietNan;
         hit_req_valid <= burst_sent <= StreamHits;
         hit_req <= req;
@@ -1019,7 +1037,7 @@ module tb_krl_intake;
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
-          !(cfg.name inside {"screened stream", "cached stream"} && attr_done_valid) &&
+          !(cfg.name inside {"screened stream", "cached stream", "late stream"} && attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
       end
@@ -1194,9 +1212,13 @@ module tb_krl_intake;
     tests.push_back('{"fill burst", 400, 1, 100, 100, 0, 20, 40, 0, 3, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"screened stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"cached stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"late stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, SlackSlots, SlackSlots,
+                    2, 6, 0});
 
     errors = 0;
     report_picks = 0;
+    hold_picks = 0;
+    fill_deferrals = 0;
     group_checks = 0;
     reset_before_base = 0;
     cyc = 0;
@@ -1245,11 +1267,17 @@ module tb_krl_intake;
     $display("  latency over %0d: %0d", IdleLatencyBound, idle_latency_hist[IdleLatencyBound+1]);
     $display("dispatch slots waited, warp heads max %0d, other tags max %0d", head_wait_max,
              any_wait_max);
-    $display("report picks %0d, group reads checked %0d", report_picks, group_checks);
+    $display("report picks %0d, held report picks %0d, fill picks given up %0d", report_picks,
+             hold_picks, fill_deferrals);
+    $display("group reads checked %0d", group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
-    if (report_picks == 0 || group_checks == 0 || reset_before_base == 0) begin
-      fail("no report pick, group read or reset between dispatch and base write");
+    if (report_picks == 0 || hold_picks == 0 || fill_deferrals == 0 || group_checks == 0 ||
+        reset_before_base == 0) begin
+      fail({
+           "no report pick, held report pick, fill pick given up, group read or reset",
+           " between dispatch and base write"
+           });
     end
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
