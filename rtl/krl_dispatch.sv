@@ -7,7 +7,7 @@
 // ready by its position report in the cycle before the pick (report head) and
 // a report head held from an earlier pick. Other new heads enter the queue, up
 // to two a cycle. Fill heads wait behind them, round-robin, with one pick after
-// FillShare prompt picks unless the prompt head is at its last slot. With no
+// FillShare prompt picks unless the prompt heads are short of slack. With no
 // ready head we take any ready tag from a rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
@@ -48,8 +48,8 @@ module krl_dispatch #(
   logic [   TagW-1:0] last_tag;
   logic               second_found;
 
-  logic [   TagW-1:0] queue_q         [MaxHeads];
-  logic [   KeyW-1:0] queue_key_q     [MaxHeads];
+  logic [   TagW-1:0] queue_q             [MaxHeads];
+  logic [   KeyW-1:0] queue_key_q         [MaxHeads];
   logic [  SlotW-1:0] read_slot_q;
   logic [  SlotW-1:0] write_slot_q;
   logic [  SlotW-1:0] write_slot_next;
@@ -62,13 +62,19 @@ module krl_dispatch #(
   logic [   KeyW-1:0] report_key;
   logic [   TagW-1:0] front_tag;
   logic [   KeyW-1:0] front_key;
+  logic               report_before_hold;
+  logic               front_before_hold;
+  logic               front_before_report;
   logic               hold_wins;
   logic               report_wins;
   logic               front_wins;
   logic               prompt_found;
   logic [   KeyW-1:0] prompt_key;
   logic [   KeyW-1:0] prompt_age;
+  logic [        1:0] prompt_count;
   logic               no_slack;
+  logic               fill_share;
+  logic               fill_idle;
   logic               report_held;
   logic [NumTags-1:0] hold_vec;
 
@@ -166,20 +172,17 @@ module krl_dispatch #(
     return diff[KeyW-1];
   endfunction
 
-  assign queue_empty = count_q == '0;
-  assign front_tag = queue_q[read_slot_q];
-  assign front_key = queue_key_q[read_slot_q];
+  assign queue_empty         = count_q == '0;
+  assign front_tag           = queue_q[read_slot_q];
+  assign front_key           = queue_key_q[read_slot_q];
 
-  assign hold_wins = hold_valid_q && !(report_head && earlier(
-      report_key, hold_key_q
-  )) && (queue_empty || !earlier(
-      front_key, hold_key_q
-  ));
-  assign report_wins = report_head && !hold_wins && (queue_empty || !earlier(
-      front_key, report_key
-  ));
-  assign front_wins = !queue_empty && !hold_wins && !report_wins;
-  assign prompt_found = hold_valid_q || report_head || !queue_empty;
+  assign report_before_hold  = report_head && earlier(report_key, hold_key_q);
+  assign front_before_hold   = !queue_empty && earlier(front_key, hold_key_q);
+  assign front_before_report = !queue_empty && earlier(front_key, report_key);
+  assign hold_wins           = hold_valid_q && !report_before_hold && !front_before_hold;
+  assign report_wins         = report_head && !hold_wins && !front_before_report;
+  assign front_wins          = !queue_empty && !hold_wins && !report_wins;
+  assign prompt_found        = hold_valid_q || report_head || !queue_empty;
 
   always_comb begin
     prompt_key = front_key;
@@ -190,23 +193,27 @@ module krl_dispatch #(
     end
   end
 
-  // A prompt head at or past its last slot keeps the pick from the fill class
-  assign prompt_age = slot_i - prompt_key;
-  assign no_slack = prompt_found && 32'(prompt_age) >= SlackSlots;
+  // A fill pick delays every candidate by a slot, and the winner delays the
+  // others by one more each, so the oldest candidate needs a spare slot per
+  // candidate. Otherwise the pick stays with the prompt heads.
+  assign prompt_age   = slot_i - prompt_key;
+  assign prompt_count = 2'(hold_valid_q) + 2'(report_head) + 2'(!queue_empty);
+  assign no_slack     = prompt_found && 32'(prompt_age) + 32'(prompt_count) > SlackSlots;
 
   // Pick on odd cycles, issue on even ones
   // A fill pick counts as a rotating pick, so pick_any covers both pointers.
-  assign pick_phase = phase_i;
-  assign fill_due = share_q == ShareW'(FillShare);
-  assign pick_fill   = pick_phase && fill_found
-      && ((fill_due && !no_slack) || (!prompt_found && !first_found));
-  assign pick_rest = pick_phase && !pick_fill;
-  assign pick_hold = pick_rest && hold_wins;
-  assign pick_report = pick_rest && report_wins;
-  assign pick_queue = pick_rest && front_wins;
-  assign pick_new = pick_rest && !prompt_found && first_found;
-  assign pick_any = pick_fill || (pick_rest && !prompt_found && !first_found && any_found);
-  assign pop = pick_queue;
+  assign pick_phase   = phase_i;
+  assign fill_due     = share_q == ShareW'(FillShare);
+  assign fill_share   = fill_due && !no_slack;
+  assign fill_idle    = !prompt_found && !first_found;
+  assign pick_fill    = pick_phase && fill_found && (fill_share || fill_idle);
+  assign pick_rest    = pick_phase && !pick_fill;
+  assign pick_hold    = pick_rest && hold_wins;
+  assign pick_report  = pick_rest && report_wins;
+  assign pick_queue   = pick_rest && front_wins;
+  assign pick_new     = pick_rest && !prompt_found && first_found;
+  assign pick_any     = pick_fill || (pick_rest && fill_idle && any_found);
+  assign pop          = pick_queue;
 
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
@@ -433,7 +440,7 @@ module krl_dispatch #(
   // so we allow half as many picks again as there are other heads, and one
   // fill pick per FillShare head picks. A fill head can see every other tag
   // picked ahead of it, each after at most FillShare other picks. A fill pick
-  // given up to a prompt head at its last slot adds its two cycles to the
+  // given up to prompt heads short of slack adds its two cycles to the
   // fill bound, because a steady stream of such heads holds the fill class
   // for as long as it lasts. The formal harness proves the fill bound, and a
   // tighter one for other heads, at its small sizes.

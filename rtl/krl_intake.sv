@@ -352,11 +352,11 @@ module krl_intake
   // The slot count advances after every pick cycle. A tag's key is the slot
   // in which it first had its record, descriptor and head status, before or
   // with its position report. A response leaves attr_end + 5 cycles after its
-  // pick and the record is in one cycle after RLAST, so a hit under the
-  // latency limit of the specification (40 cycles beyond the read) may be
-  // picked up to SlackSlots slots after its key.
+  // pick, the limit is 39 cycles after RLAST and the record comes one cycle
+  // after RLAST, so a hit under the limit may be picked up to SlackSlots slots
+  // after its key, one more if its record came in an odd cycle.
   localparam int unsigned LatencyLimit = 40;
-  localparam int unsigned SlackSlots = (LatencyLimit - Sched.attr_end - 7) / 2;
+  localparam int unsigned SlackSlots = (LatencyLimit - Sched.attr_end - 8) / 2;
   localparam int unsigned KeyW = 8;
 
   logic [NumTags-1:0] key_event;

@@ -25,10 +25,12 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
-  // Pick slots of slack under the latency limit (40 cycles beyond the read):
-  // the record is in one cycle after RLAST and the response leaves attr_end +
-  // 5 cycles after the pick
-  localparam int SlackSlots = (40 - 7 - int'(Sched.attr_end)) / 2;
+  // Latest pick under the latency limit, 40 cycles plus the read latency from
+  // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
+  // cycle after RLAST and the response leaves attr_end + 5 cycles after the
+  // pick. The pick slots of slack count from the slot of the record.
+  localparam int PickAfterRecord = 39 - 1 - 5 - int'(Sched.attr_end);
+  localparam int SlackSlots = (PickAfterRecord - 1) / 2;
   localparam int KeyMask = 255;
   localparam int BurstHeads = 31;
   localparam int BurstFillCycle = 150;
@@ -90,6 +92,7 @@ module tb_krl_intake;
     bit              base_written;
     bit              keyed;
     int              key;
+    int              key_cyc;
   } tag_model_t;
 
   // Position-phase events of one hit at fixed cycles
@@ -463,6 +466,7 @@ module tb_krl_intake;
     entry.base_written = 1'b0;
     entry.keyed = 1'b0;
     entry.key = 0;
+    entry.key_cyc = Never;
     return entry;
   endfunction
 
@@ -804,8 +808,9 @@ module tb_krl_intake;
   // front (ties in that order), else the lowest new head, which then leaves
   // only the highest to enter, else any ready tag round-robin. Fill heads wait
   // round-robin until no other head is waiting, or until FillShare other heads
-  // were picked in a row while one waited, and then still give way to a head
-  // that has used up its slack. A report head that loses waits in the hold if
+  // were picked in a row while one waited, and then still give way unless the
+  // oldest candidate has a spare slot for every candidate. A report head that
+  // loses waits in the hold if
   // it is free after the pick, and else enters the queue in the next cycle.
   task automatic model_pick();
     bit [NumTags-1:0] ready;
@@ -838,8 +843,9 @@ module tb_krl_intake;
           ) && (is_done(
               tm[t].rec_cyc, cyc - 1
           ) || (tm[t].rec_cyc == cyc && tm[t].rec_by_attr))) begin
-        tm[t].keyed = 1'b1;
-        tm[t].key   = slot;
+        tm[t].keyed   = 1'b1;
+        tm[t].key     = slot;
+        tm[t].key_cyc = cyc;
       end
     end
     heads  = ready & warp_head;
@@ -865,7 +871,8 @@ module tb_krl_intake;
     prompt_found = hold_valid || report != Never || head_queue.size() != 0;
     prompt_key = hold_wins ? hold_key : report_wins ? report_key :
         (head_queue.size() != 0) ? head_queue_key[0] : 0;
-    no_slack = prompt_found && ((slot - prompt_key) & KeyMask) >= SlackSlots;
+    no_slack = prompt_found && ((slot - prompt_key) & KeyMask) + int'(hold_valid) +
+        int'(report != Never) + int'(head_queue.size() != 0) > SlackSlots;
 
     pick = Never;
     fill_pick = 1'b0;
@@ -963,13 +970,23 @@ module tb_krl_intake;
     end
   endtask
 
-  // In the stream tests every hit without an error status must be picked
-  // within its slack
+  // In the stream tests a hit whose record came last must be picked in time
+  // for the latency limit, and any other prompt head within the slack slots
+  // of its key
   task automatic check_stream_pick(int t);
     int age;
     age = (slot - tm[t].key) & KeyMask;
     if (age > stream_age_max) stream_age_max = age;
-    if (age > SlackSlots) begin
+    if (tm[t].key_cyc == tm[t].rec_cyc) begin
+      if (cyc > tm[t].rec_cyc + PickAfterRecord) begin
+        fail($sformatf(
+             "tag %0d picked %0d cycles after its record, over %0d",
+             t,
+             cyc - tm[t].rec_cyc,
+             PickAfterRecord
+             ));
+      end
+    end else if (age > SlackSlots) begin
       fail($sformatf("tag %0d picked %0d slots after its key, over %0d", t, age, SlackSlots));
     end
   endtask
