@@ -141,35 +141,77 @@ The dispatcher picks on odd cycles and issues on even ones, one tag every two
 clocks. Ready warp heads go before other ready tags, and we sort them into two
 classes. A tag whose descriptor resolve comes in the same cycle as its last
 other event, or after it, is in the fill class, because one fill can resolve
-many waiting tags at once. Every other ready head is a prompt head. A prompt
-head is made ready by an RLAST or a position report, or becomes a head when a
-retire promotes it, so at most three appear in a cycle. A hit whose descriptor
-hits at lookup is always a prompt head, because the cache answers three cycles
-after acceptance and the position report comes six cycles after it at the
-earliest. So is a hit that
-fails screening and needs no lookup. Each odd cycle picks the first of these
-that exists:
+many waiting tags at once. A hit with an error status (failed screening, a
+fetch error or a descriptor error) is in the fill class too, because the
+latency limit does not apply to it and it must not hold back a hit to which it
+does. Every other ready head is a prompt head. A hit without an error whose
+descriptor hits at lookup is always a prompt head, because the cache answers
+three cycles after acceptance and the position report comes six cycles after
+it at the earliest.
+
+Prompt heads go in order of a key. The intake counts pick slots of two cycles
+each in 8 bits and gives every head the slot in which it first had its record,
+its descriptor and its head status as its key. For a hit that meets the
+conditions of the latency limit (*Krump-LOD interface*, section Latency) the
+record comes last, one cycle after its RLAST, so the key is the slot of its
+record, however far its position phase has got. The response leaves
+attr_end + 5 cycles after the pick, and the limit falls 39 cycles after RLAST
+because the read latency counts from the cycle after acceptance. Such a hit
+therefore meets the limit if it is picked no more than
+S = ⌊(32 − attr_end) / 2⌋ slots after its key, which is 2 slots in builds with
+the curvature term and 6 in the others, and one slot more if its record came in
+the odd cycle of its slot. Keys wrap, and two keys are compared by the sign of
+their difference, which is safe because no waiting prompt head is 128 slots
+old.
+
+A prompt head made ready by its position report in the cycle before a pick is
+the report head. Short reads make such heads, and they come with keys a few
+slots old. Every other prompt head enters a queue, with one entry per warp
+list, in the order it becomes a ready head, and carries its key there. A head
+made ready by its record, its descriptor or a promotion gets its key in that
+same slot, so the queue holds its keys in order, apart from a report head that
+found the hold taken. Each odd cycle picks the first of these that exists:
 
 #. a fill head, when one has waited while ``FillShare`` (4) prompt heads were
-   picked in a row;
-#. the oldest prompt head;
+   picked in a row, unless the prompt heads of the next item are short of
+   slack;
+#. the prompt head with the earliest key of the held head, the report head and
+   the queue front, with ties going in that order;
+#. the lowest new prompt head;
 #. a fill head, round-robin by tag from the one after the last fill head picked;
 #. any ready tag, round-robin by tag from a second pointer.
 
-The share keeps a steady stream of prompt heads from starving the fill class,
-and it costs a prompt head at most one pick in five. For example, a fill may
-release the heads of warps 0 to 30 together, which takes 62 cycles to
-dispatch. If warp 31 gets the RLAST of a hit whose descriptor was cached a few
-cycles later, that head takes the next pick, ahead of every fill head still
-waiting.
+A report head that is not picked waits in a one-entry hold and competes with
+its key at the next pick. If the hold is taken and keeps its head, the report
+head enters the queue in the next cycle.
 
-The prompt heads keep their age order, by the cycle in which each became a
-ready head, in a queue with one entry per warp list. This is enough because a
-list has at most one head and a ready head stays ready until it is dispatched.
+For example, let hit H of warp 0 have a cached descriptor and a 60-cycle read,
+while warps 1 to 31 send a cached hit with a 2-cycle read every even cycle.
+Each of those is a report head. H enters the queue with its record and the key
+of that slot, and only report heads whose records came before it can go first.
+H's two R beats push the later reads back by two cycles, and the R channel
+carries at most one record every two cycles, so at most one key falls in each
+slot and every hit is picked within its S slots. If the stream hits failed
+screening instead, they would all wait in the fill class and H would leave at
+the next pick, or at the one after if a fill head's share fell due.
+
+The share keeps a steady stream of prompt heads from starving the fill class.
+A fill pick delays each of the held head, the report head and the queue front
+by one slot, and whichever goes first delays the others by one more. We
+therefore take it only when the candidate with the earliest key has at least
+one slot to spare (S minus the slots since its key) for each candidate present.
+While the prompt heads are that short of slack the fill class waits, so a
+stream of hits that keeps the R channel busy holds it for as long as the stream
+lasts. A fill head does not count as delayed during such picks, and its bound
+below leaves them out. For example, a fill may release the heads of warps 0 to
+30 together, which takes 62 cycles to dispatch. If warp 31 gets the RLAST of a
+hit whose descriptor was cached a few cycles later, that head takes the next
+pick, ahead of every fill head still waiting.
+
 Each cycle the two new prompt heads with the lowest and highest tag enter the
-queue, and the pick takes the queue's front. When the queue is empty the pick
-takes the lowest new prompt head directly, so an idle dispatcher loses no cycle
-to the queue. Three new prompt heads appear together only when an RLAST, a
+queue. When the queue, the hold and the report head are empty the pick takes
+the lowest new prompt head directly, so an idle dispatcher loses no cycle to
+the queue. Three new prompt heads appear together only when an RLAST, a
 position report and a promotion meet in one cycle. The middle one then waits a
 cycle, and a newer head with a lower or higher tag can enter ahead of it. For
 example, if tags 3, 9 and 14 become prompt heads together, 3 and 14 enter
@@ -180,15 +222,17 @@ A tag that is not a head is picked only when no head is ready. It leaves within
 its class's bound once the tags ahead of it in its warp retire and it becomes
 the head. The RTL asserts the following waits of a ready head, counted in
 cycles from the first cycle it is a ready head to its dispatch, with H the
-number of warps (32) and T the number of tags (128). At its small sizes the
-formal proof reaches the fill bound and gives a tighter one for prompt heads.
+number of warps (32) and T the number of tags (128). The fill bound leaves out
+the two cycles of every fill pick given up to short prompt heads. At its small
+sizes the formal proof reaches the fill bound and gives a tighter one for
+prompt heads.
 
 .. csv-table:: Wait bounds of ready heads
    :header: "Class", "Bound (cycles)", "Default build"
    :widths: 20, 50, 30
 
    "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
-   "Fill head", "10T", "1,280"
+   "Fill head", "10T, plus 2 per fill pick given up", "1,280 plus 2 per pick given up"
 
 At dispatch the record, the descriptor and the dispatch info are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd

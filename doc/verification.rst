@@ -462,15 +462,26 @@ Unit testbenches
        rule (even cycles only, with a free tag and the lookup ready, low in the
        first cycle after reset), the attribute request, warp append,
        position-phase outputs, and every cycle's dispatch against a model of
-       the pick rule with its two classes of warp heads, the fill share and the
-       rotating pointers. Position results, records and descriptors arrive in
-       varied orders over nine settings, each started by a reset, most under
-       traffic. A tag that becomes ready alone must be dispatched within three
-       cycles. In the ninth setting one fill releases the heads of warps 0 to
-       30 together, and the RLAST of warp 31's hit, whose descriptor hit, comes
-       six cycles later. That head must leave within three cycles of its
-       record, with at least 27 released heads still waiting. The waits of
-       warp heads and other tags are printed, not checked.
+       the pick rule with its two classes of warp heads, the keys, the hold,
+       the fill share and the rotating pointers. Position results, records and
+       descriptors arrive in varied orders over twelve settings, each started
+       by a reset, most under traffic. A tag that becomes ready alone must be
+       dispatched within three cycles. In the ninth setting one fill releases
+       the heads of warps 0 to 30 together, and the RLAST of warp 31's hit,
+       whose descriptor hit, comes six cycles later. That head must leave
+       within three cycles of its record, with at least 27 released heads
+       still waiting. The last three settings send a hit every even cycle and
+       give the fetch one record every two cycles. In the first two, warp 0
+       sends a hit with a cached descriptor and a 60-cycle read, and warps 1
+       to 31 follow. In the first the stream hits fail screening, and warp 0's
+       hit must leave within five cycles of its record. In the second they are
+       cached hits with 2-cycle reads, every sixth waiting for a fill. A hit
+       whose record came last must be picked in time to meet the latency
+       limit, and any other prompt head within S slots of its key. In the
+       third the heads of warps 0 to 7 wait for a fill while warps 8 to 31
+       stream hits whose position reports come S slots late. The run must
+       show held report heads and fill picks given up. The waits of warp heads
+       and other tags are printed, not checked.
    * - ``attr_fetch``
      - The AXI master against a slave with random latency, reordering across
        IDs, interleaved beats, ``ARREADY`` stalls and long blocks, and SLVERR
@@ -713,21 +724,33 @@ the constraints are not vacuous.
        set of tags not in use, and a free tag is offered within two cycles.
      - Full proof (PDR)
    * - Dispatch
-     - A ready warp head outside the fill class is dispatched within two
-       cycles per possible ready head, plus two for each fill pick that may
-       come between, one per ``FillShare`` picks. The proofs set ``FillShare``
-       to 2, so this is 4 cycles with the 2 warps of the formal configuration
-       and 10 cycles in a second run that allows 4 ready heads. A fill head is
-       dispatched within 2 × (``FillShare`` + 1) × T cycles for T tags, 48
-       cycles in both runs, which is the bound that the RTL asserts. The
-       induction closes at a small depth because the harness also bounds the
+     - The harness runs the dispatcher with 4 tags, to keep the per-tag keys
+       small, and gives each head a key as the intake does: the slot count at
+       any cycle from the one it becomes a head, at the latest when it becomes
+       ready, with the head ready within 2 slots of its key. Keys are 5 bits
+       wide and S is 1 slot, so fill picks are often given up. A ready warp
+       head outside the fill class is dispatched within two cycles per
+       possible ready head, plus two for each fill pick that may come between,
+       one per ``FillShare`` picks, with report and held picks counted. The
+       proofs set ``FillShare`` to 2, so this is 4 cycles with the 2 warps of
+       the formal configuration and 10 cycles in a second run that allows 4
+       ready heads. A fill head is dispatched within 2 × (``FillShare`` + 1) ×
+       T cycles for T tags, 24 cycles in both runs, not counting the two
+       cycles of each fill pick given up, which is the bound that the RTL
+       asserts. The induction closes because the harness also bounds the
        picks a fill head can still wait, from its distance to the fill pointer
-       and the share count. Both cover runs reach both bounds, so they are
-       exact, and a fill pick taken while another head waits. The second also
-       reaches three new heads in one cycle. The harness keeps a ready tag ready, in its class, and a
-       ready head a head until dispatch, and allows one ready head per warp,
-       which the warp list proof shows.
-     - Full proof (k-induction, depth 14)
+       and the share count, and states that queued and held heads carry their
+       own keys, which stay less than half the key range old. The first run
+       has a report head in any pick cycle and the second none. Both cover
+       runs reach the fill bound and a fill pick taken while another head
+       waits. The first also reaches its head bound, so both of its bounds are
+       exact, a report head picked ahead of the queue and a pick from the
+       hold. The second reaches a head wait of 8 cycles, two short of its
+       bound, three new heads in one cycle and a fill pick given up. The
+       harness keeps a ready tag ready, in its class, and a ready head a head
+       until dispatch, and marks no more heads than there are warps, which the
+       warp list proof shows. The cover runs use Bitwuzla.
+     - Full proof (k-induction, depth 24, and 14 for 4 heads)
    * - Descriptor cache
      - Each entry's pin count equals the tags pinned on it, no pinned or
        pending entry is allocated, at most one live entry per texture, every
