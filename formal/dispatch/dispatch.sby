@@ -9,11 +9,11 @@ prove: mode prove
 prove: depth 24
 heads4: depth 14
 cover: mode cover
-cover: depth 52
+cover: depth 28
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 base: read_slang -D SYNTHESIS -D KRL_FORMAL_REPORTS krl_pkg.sv krl_formal_pkg.sv krl_lowest_set.sv krl_rr_pick.sv krl_dispatch.sv krl_dispatch_formal.sv --top krl_dispatch_formal

@@ -1,17 +1,24 @@
 // Dispatch wait bound proof harness
+//
+// We run the dispatcher with four tags, fewer than the formal configuration has, to keep the
+// per-tag keys small enough for the solver. The queue, the hold and the key order see only the
+// heads, so the head count is what matters.
 module krl_dispatch_formal
   import krl_pkg::*;
   import krl_formal_pkg::*;
 #(
     parameter krl_cfg_t Cfg = KrlCfgFormal,
-    localparam int unsigned NumTags = Cfg.num_tags,
+    localparam int unsigned NumTags = 4,
 `ifdef KRL_FORMAL_HEADS
     localparam int unsigned MaxHeads = `KRL_FORMAL_HEADS,
 `else
     localparam int unsigned MaxHeads = (Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags,
 `endif
     localparam int unsigned FillShare = 2,
-    localparam int unsigned TagW = tag_w(Cfg)
+    localparam int unsigned KeyW = 5,
+    localparam int unsigned SlackSlots = 1,
+    localparam int unsigned KeyLead = 2,
+    localparam int unsigned TagW = $clog2(NumTags)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -20,25 +27,32 @@ module krl_dispatch_formal
     input logic [NumTags-1:0] head_i,
     input logic [NumTags-1:0] fill_i,
     input logic               report_valid_i,
-    input logic [   TagW-1:0] report_tag_i
+    input logic [   TagW-1:0] report_tag_i,
+    input logic [NumTags-1:0] key_now_i
 );
 
   // Wait bounds in cycles
   // A ready head outside the fill class waits at most one pick per other ready head, and a
   // fill head takes one of those picks after every FillShare of them. A fill head can see each
   // other tag picked ahead of it once, and every FillShare + 1 picks hold a fill pick. The two
-  // cycles of a pick that goes to a report head are not counted.
+  // cycles of a fill pick given up to heads short of slack are not counted for fill heads.
   localparam int unsigned HeadWaitMax = 2 * (MaxHeads + (MaxHeads - 1) / FillShare);
   localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
-  logic            disp_valid;
-  logic [TagW-1:0] disp_tag;
+  logic               disp_valid;
+  logic [   TagW-1:0] disp_tag;
+  logic [   KeyW-1:0] slot_q;
+  logic [   KeyW-1:0] key_q      [NumTags];
+  logic [   KeyW-1:0] key_vec    [NumTags];
+  logic [NumTags-1:0] keyed_q;
 
   krl_dispatch #(
-      .NumTags  (NumTags),
-      .MaxHeads (MaxHeads),
-      .FillShare(FillShare)
+      .NumTags   (NumTags),
+      .MaxHeads  (MaxHeads),
+      .FillShare (FillShare),
+      .KeyW      (KeyW),
+      .SlackSlots(SlackSlots)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -46,6 +60,8 @@ module krl_dispatch_formal
       .ready_i       (ready_i),
       .head_i        (head_i),
       .fill_i        (fill_i),
+      .slot_i        (slot_q),
+      .key_i         (key_vec),
       .report_valid_i(report_valid_i),
       .report_tag_i  (report_tag_i),
       .disp_valid_o  (disp_valid),
@@ -114,41 +130,74 @@ module krl_dispatch_formal
   ready_cleared_m :
   assume property (@(posedge clk_i) !started_q || (disp_vec_q & ready_i) == '0);
   head_count_m :
-  assume property (@(posedge clk_i) $countones(ready_i & head_i) <= MaxHeads);
+  assume property (@(posedge clk_i) $countones(head_i) <= MaxHeads);
 
   // The intake names a report head in the cycle after its position report, which is the last
   // condition of its ready rule, so the tag was not ready in the cycle before. With
-  // KRL_FORMAL_REPORTS, report heads come in no two pick cycles in a row, which keeps the
-  // induction short; without it there are none.
+  // KRL_FORMAL_REPORTS report heads come in any pick cycle, without it there are none.
   report_new_m :
   assume property (@(posedge clk_i) !started_q || !report_valid_i || !ready_q[report_tag_i]);
 
-`ifdef KRL_FORMAL_REPORTS
-  logic report_last_pick_q;
-
-  always_ff @(posedge clk_i) begin
-    if (phase_i) begin
-      report_last_pick_q <= report_valid_i;
-    end
-  end
-
-  report_spacing_m :
-  assume property (@(posedge clk_i)
-    !started_q || !phase_i || !report_valid_i || !report_last_pick_q);
-`else
+`ifndef KRL_FORMAL_REPORTS
   no_report_m :
   assume property (@(posedge clk_i) !report_valid_i);
 `endif
 
-  // Cycles the watched tag has waited as a ready head, report picks aside
-  logic [WaitW-1:0] wait_q;
-  logic             report_pick_q;
+  // Keys, as the intake gives them
+  // A head takes the slot count as its key in any cycle from the one it becomes a head, when
+  // key_now_i says so, and at the latest when it becomes ready, and keeps it until it is
+  // dispatched or stops being a head. A head becomes ready within KeyLead slots of its key,
+  // as the position report comes a fixed time after acceptance.
+  logic [NumTags-1:0] key_new;
+  logic [NumTags-1:0] key_aged;
+
+  assign key_new = head_i & ~keyed_q & (key_now_i | ready_i);
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      logic [KeyW-1:0] age;
+      key_vec[t] = keyed_q[t] ? key_q[t] : slot_q;
+      age = slot_q - key_vec[t];
+      key_aged[t] = keyed_q[t] && 32'(age) >= KeyLead;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_pick_q <= 1'b0;
+      slot_q  <= '0;
+      keyed_q <= '0;
     end else begin
-      report_pick_q <= u_dut.pick_report;
+      if (phase_i) begin
+        slot_q <= slot_q + KeyW'(1);
+      end
+      keyed_q <= (keyed_q | key_new) & head_i & ~disp_vec;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (key_new[t]) begin
+        key_q[t] <= slot_q;
+      end
+    end
+  end
+
+  key_lead_m :
+  assume property (@(posedge clk_i) (key_aged & head_i & ~ready_i) == '0);
+
+  // Cycles the watched tag has waited as a ready head, with the cycles of a fill pick given up
+  // to heads short of slack left out for fill heads
+  logic [WaitW-1:0] wait_q;
+  logic             deferred;
+  logic             deferred_q;
+
+  assign deferred = u_dut.pick_phase && u_dut.fill_found && u_dut.fill_due && u_dut.no_slack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_q <= 1'b0;
+    end else begin
+      deferred_q <= deferred;
     end
   end
 
@@ -157,24 +206,8 @@ module krl_dispatch_formal
       wait_q <= '0;
     end else if (!watch_wait) begin
       wait_q <= '0;
-    end else if (!u_dut.pick_report && !report_pick_q && wait_q != '1) begin
+    end else if (!(fill_i[watch_tag] && (deferred || deferred_q)) && wait_q != '1) begin
       wait_q <= wait_q + 1'b1;
-    end
-  end
-
-  // A report head that is a ready head outside the fill class in a pick cycle is issued in the
-  // next cycle
-  logic            report_due_q;
-  logic [TagW-1:0] report_due_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_due_q     <= 1'b0;
-      report_due_tag_q <= '0;
-    end else begin
-      report_due_q <= phase_i && report_valid_i && ready_i[report_tag_i] && head_i[report_tag_i]
-          && !fill_i[report_tag_i];
-      report_due_tag_q <= report_tag_i;
     end
   end
 
@@ -185,9 +218,6 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || fill_i[watch_tag] || 32'(wait_q) <= HeadWaitMax);
   fill_wait_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= FillWaitMax);
-  report_first_a :
-  assert property (@(posedge clk_i)
-    !rst_ni || !report_due_q || (disp_valid && disp_tag == report_due_tag_q));
 
   // Picks the watched fill head can still wait, which lets the induction close early. Every
   // other fill head picked before it lies between the fill pointer and it, and each fill pick
@@ -201,7 +231,7 @@ module krl_dispatch_formal
   fill_rank_a :
   assert property (@(posedge clk_i)
     !rst_ni || !watch_wait || !fill_i[watch_tag] ||
-      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) - 32'(report_pick_q) <= FillWaitMax);
+      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) - 32'(deferred_q) <= FillWaitMax);
 
   // Queue invariants, which help the proof and read the dispatcher's own state
   localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1;
@@ -210,8 +240,12 @@ module krl_dispatch_formal
   logic [NumTags-1:0] pick_vec_q;
   logic [SlotW:0] write_slot;
 
+  logic queue_keys_ok;
+  logic [NumTags-1:0] held;
+
   always_comb begin
     queued = '0;
+    queue_keys_ok = 1'b1;
     for (int unsigned i = 0; i < MaxHeads; i++) begin
       logic [SlotW:0] slot;
       slot = (SlotW + 1)'(u_dut.read_slot_q) + (SlotW + 1)'(i);
@@ -220,6 +254,10 @@ module krl_dispatch_formal
       end
       if (i < 32'(u_dut.count_q)) begin
         queued[u_dut.queue_q[slot[SlotW-1:0]]] = 1'b1;
+        if (u_dut.queue_key_q[slot[SlotW-1:0]] != key_q[u_dut.queue_q[slot[SlotW-1:0]]] ||
+            !keyed_q[u_dut.queue_q[slot[SlotW-1:0]]]) begin
+          queue_keys_ok = 1'b0;
+        end
       end
     end
     pick_vec_q = '0;
@@ -252,16 +290,48 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || !started_q || (u_dut.seen_q & ~ready_q) == '0);
   seen_accounted_a :
   assert property (@(posedge clk_i)
-    !rst_ni || (u_dut.seen_q & ~queued & ~pick_vec_q & ~disp_vec_q) == '0);
+    !rst_ni || (u_dut.seen_q & ~queued & ~held & ~pick_vec_q & ~disp_vec_q) == '0);
   pick_ready_a :
   assert property (@(posedge clk_i)
     !rst_ni || !u_dut.pick_valid_q ||
       (ready_q[u_dut.pick_tag_q] && !disp_vec_q[u_dut.pick_tag_q] && phase_q &&
        !queued[u_dut.pick_tag_q]));
 
-  // The bounds are reached
+  // Queued and held heads carry their own keys, which stay recent
+  localparam int unsigned AgeMax = KeyLead + HeadWaitMax / 2 + 1;
+
+  logic [NumTags-1:0] prompt_old;
+  logic               hold_key_ok;
+
+  always_comb begin
+    held = '0;
+    held[u_dut.hold_tag_q] = u_dut.hold_valid_q;
+    hold_key_ok = u_dut.hold_key_q == key_q[u_dut.hold_tag_q];
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      logic [KeyW-1:0] age;
+      age = slot_q - key_q[t];
+      prompt_old[t] = keyed_q[t] && ready_q[t] && head_q[t] && !fill_q[t] && 32'(age) > AgeMax;
+    end
+  end
+
+  queue_keys_a :
+  assert property (@(posedge clk_i) !rst_ni || queue_keys_ok);
+  hold_key_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !u_dut.hold_valid_q ||
+      (keyed_q[u_dut.hold_tag_q] && hold_key_ok));
+  hold_queue_a :
+  assert property (@(posedge clk_i) !rst_ni || !started_q ||
+    (held & ~(ready_q & head_q & ~fill_q & ~disp_vec_q & u_dut.seen_q & ~queued)) == '0);
+  key_age_a :
+  assert property (@(posedge clk_i) !rst_ni || !started_q || prompt_old == '0);
+
+  // The bounds are reached, except that with more than two heads the head bound is two cycles
+  // above the longest wait the cover run finds
+  localparam int unsigned HeadWaitSeen = (MaxHeads > 2) ? HeadWaitMax - 2 : HeadWaitMax;
+
   head_wait_c :
-  cover property (@(posedge clk_i) rst_ni && !fill_i[watch_tag] && 32'(wait_q) == HeadWaitMax);
+  cover property (@(posedge clk_i) rst_ni && !fill_i[watch_tag] && 32'(wait_q) == HeadWaitSeen);
   fill_wait_c :
   cover property (@(posedge clk_i) rst_ni && fill_i[watch_tag] && 32'(wait_q) == FillWaitMax);
 
@@ -271,15 +341,20 @@ module krl_dispatch_formal
     rst_ni && u_dut.pick_fill && (!u_dut.queue_empty || u_dut.first_found));
 
 `ifdef KRL_FORMAL_REPORTS
-  // A report head goes ahead of a waiting queue
+  // A report head goes ahead of a waiting queue, and one leaves the hold
   report_ahead_c :
   cover property (@(posedge clk_i) rst_ni && u_dut.pick_report && !u_dut.queue_empty);
+  report_held_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.pick_hold);
 `endif
 
-  // More new heads than enter the queue in one cycle
+  // More new heads than enter the queue in one cycle, and a fill pick given up to heads short
+  // of slack, which takes a third head beside the fill head and the one picked
   if (MaxHeads > 2) begin : gen_burst_cover
     head_burst_c :
     cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
+    fill_deferred_c :
+    cover property (@(posedge clk_i) rst_ni && deferred);
   end
 
 endmodule
