@@ -153,7 +153,10 @@ module krl_intake
   logic        [NumTags-1:0] dispatched_q;
   logic        [NumTags-1:0] fetch_err_q;
   logic        [NumTags-1:0] desc_err_q;
+  logic        [NumTags-1:0] screened_q;
+  logic        [NumTags-1:0] error_vec;
   logic        [NumTags-1:0] fill_released_q;
+  logic        [NumTags-1:0] late_class;
   logic        [NumTags-1:0] ready;
 
   logic                      report_valid_q;
@@ -295,6 +298,7 @@ module krl_intake
       dispatched_q <= '0;
       fetch_err_q  <= '0;
       desc_err_q   <= '0;
+      screened_q   <= '0;
     end else begin
       allocated_q  <= (allocated_q & ~free_vec) | alloc_vec;
       pos_ok_q     <= (pos_ok_q & ~clear_vec) | pos_vec;
@@ -303,6 +307,7 @@ module krl_intake
       dispatched_q <= (dispatched_q & ~clear_vec) | disp_vec;
       fetch_err_q  <= (fetch_err_q & ~clear_vec) | (attr_vec & {NumTags{attr_done_err_i}});
       desc_err_q   <= (desc_err_q & ~clear_vec) | (desc_resolved_i & desc_error_i);
+      screened_q   <= (screened_q & ~clear_vec) | error_alloc_vec;
     end
   end
 
@@ -336,17 +341,74 @@ module krl_intake
     end
   end
 
+  // A hit with an error status has no latency bound to meet, so it waits
+  // with the fill class and never holds back a hit that has one. The record
+  // event of the pick cycle itself counts, as in the ready rule.
+  assign error_vec = screened_q | fetch_err_q | desc_err_q
+      | (attr_vec & {NumTags{attr_done_err_i}});
+  assign late_class = fill_released_q | error_vec;
+
+  // Pick keys
+  // The slot count advances after every pick cycle. A tag's key is the slot
+  // in which it first had its record, descriptor and head status, before or
+  // with its position report. A response leaves attr_end + 5 cycles after its
+  // pick, the limit is 39 cycles after RLAST and the record comes one cycle
+  // after RLAST, so a hit under the limit may be picked up to SlackSlots slots
+  // after its key, one more if its record came in an odd cycle.
+  localparam int unsigned LatencyLimit = 40;
+  localparam int unsigned SlackSlots = (LatencyLimit - Sched.attr_end - 8) / 2;
+  localparam int unsigned KeyW = 8;
+
+  logic [NumTags-1:0] key_event;
+  logic [NumTags-1:0] keyed_q;
+  logic [   KeyW-1:0] slot_q;
+  logic [   KeyW-1:0] key_q   [NumTags];
+  logic [   KeyW-1:0] key_vec [NumTags];
+
+  assign key_event = allocated_q & ~dispatched_q & (rec_done_q | attr_vec) & desc_done_q
+      & warp_head_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= '0;
+      keyed_q <= '0;
+    end else begin
+      if (phase_i) begin
+        slot_q <= slot_q + KeyW'(1);
+      end
+      keyed_q <= (keyed_q & ~clear_vec) | key_event;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (key_event[t] && !keyed_q[t]) begin
+        key_q[t] <= slot_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      key_vec[t] = keyed_q[t] ? key_q[t] : slot_q;
+    end
+  end
+
   // Dispatch pick
   krl_dispatch #(
-      .NumTags (NumTags),
-      .MaxHeads((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags)
+      .NumTags   (NumTags),
+      .MaxHeads  ((Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags),
+      .KeyW      (KeyW),
+      .SlackSlots(SlackSlots)
   ) u_dispatch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .phase_i       (phase_i),
       .ready_i       (ready),
       .head_i        (warp_head_i),
-      .fill_i        (fill_released_q),
+      .fill_i        (late_class),
+      .slot_i        (slot_q),
+      .key_i         (key_vec),
       .report_valid_i(report_valid_q),
       .report_tag_i  (report_tag_q),
       .disp_valid_o  (disp_valid_o),
