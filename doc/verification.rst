@@ -341,15 +341,19 @@ run as for any other test.
        than 2^-6. Every field is checked against the model, and without the
        anisotropic footprint the axis must be zero.
    * - ``range_extreme``
-     - Five hits whose intermediates leave the FP32 range: a component of c
-       beyond it, 2·w_hit/D below it (world scale about 2^50) and above it
-       (world scale about 2^-30), c·c beyond it with ``secondary`` clear, and
-       coordinates from 2^-110 to 2^80 in one triangle. Every field is checked
-       against the model. The model's ``γ_out`` of the second and third hits
-       (1.539·10^-28 and -1.761·10^32) and its axis of the last two ((0.9586,
-       -0.2848) and (0.1026, 0.9947)) are checked first against the values the
-       cases were written with. ``range_extreme`` is a known failure in both
-       builds.
+     - Twelve hits whose intermediates leave the FP32 range: a component of
+       c beyond it, with and without a cancelling window, 2·w_hit/D below it
+       (world scale about 2^50) and above it (world scale about 2^-30), c·c
+       beyond it with ``secondary`` clear, coordinates from 2^-110 to 2^80 in
+       one triangle, w_hit beyond it, an edge low part below 2^-126, a sliver
+       at 2^60, ``γ_out`` that overflows and one that flushes, and w + γ·t =
+       2^-138 (``w_hit_flush``), where w_hit flushes to zero and ``γ_out``
+       must equal γ bit for bit. Every field is checked against the model.
+       The model's ``γ_out`` of the second and third hits (1.539·10^-28 and
+       -1.761·10^32), its axis of two hits ((0.9586, -0.2848) and (0.1026,
+       0.9947)) and its outputs of the later hits are checked first against
+       the values the cases were written with. ``range_extreme`` is a known
+       failure in both builds.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit

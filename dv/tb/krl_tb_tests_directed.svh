@@ -635,6 +635,7 @@ task automatic test_range_extreme();
   cases.push_back(large_sliver_case());
   cases.push_back(curvature_overflow_case());
   cases.push_back(curvature_flush_case());
+  cases.push_back(width_flush_case());
 
   foreach (cases[i]) begin
     krl_hit_item item = word_hit(cases[i]);
@@ -780,6 +781,25 @@ function automatic word_case_t curvature_flush_case();
   );
 endfunction
 
+// w + γ·t = 2^-138 flushes to zero, so the curvature term vanishes and gamma_out is γ
+function automatic word_case_t width_flush_case();
+  real leg = 2.0 ** -30;
+  word_t normals[3];
+  normals[0] = krl_cases::oct_encode(0.0, 0.0, 1.0);
+  normals[1] = normals[0];
+  normals[2] = krl_cases::oct_encode(0.5, 0.0, 1.0);
+  return real_case(
+      "w_hit_flush",
+      '{0.0, 0.0, 0.0, leg, 0.0, 0.0, 0.0, leg, 0.0},
+      '{0.0, 0.0, -1.0},
+      2.0 ** -125,
+      2.0 ** -138 - 2.0 ** -125,
+      1.0,
+      '{0.0, 0.0, 1.0, 0.0, 0.0, 1.0},
+      normals
+  );
+endfunction
+
 // The model's values for the cases against the figures the cases were written with, and the
 // intermediates each case is meant to take past the FP32 range
 function automatic void check_extreme_model(string names[$], krl_hit_item items[$]);
@@ -902,6 +922,7 @@ function automatic bit extreme_figures_hold(string name, krl_ref_model model, kr
     "edge_low_below_fp32", "sliver_at_2e60": return rsp.status == KrlStOk && model.last_lod_valid;
     "gamma_out_overflow": return krl_ref_model::is_inf(rsp.gamma_out);
     "gamma_out_flush": return rsp.gamma_out[30:0] == 0;
+    "w_hit_flush": return rsp.w_out == 32'h0 && rsp.gamma_out == 32'h80ff_f800;
     default: return 1;
   endcase
 endfunction
