@@ -183,6 +183,110 @@ from a reading of the RTL.
      - Lint and elaboration of all eight builds, and every top-level test of
        the minimal build.
 
+Short reads and the internal float
+==================================
+
+Two later changes of the architecture were reviewed in the same way before
+their RTL: dispatch on a position report with the cone table split into
+groups read at fixed attribute cycles, so that a hit with a short attribute
+read meets the latency target, and one internal float with an 11-bit exponent
+for the whole hit path, so that no intermediate of a screened hit leaves its
+range. Cycles below are counted from the accept cycle A, and R is the RLAST
+handshake. Rows 28 and 29 come from the RTL work on the operators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A cached hit with a 60-cycle read waits in the head queue while
+       warps 1 to 31 send one hit with w = NaN every even cycle. Each
+       screened hit becomes ready at its position report and was to be
+       picked first, so the cached hit waits as long as the stream lasts.
+     - high
+     - Hits with an error status go to the fill class and are never picked
+       ahead of a prompt head.
+     - Top-level test ``latency_stream`` (case A), the intake unit test's
+       screened stream.
+   * - 21
+     - The same cached hit behind a stream of cached hits with 2-cycle
+       reads, each ready at its position report.
+     - high
+     - Earliest deadline first. Every head is keyed by the pick slot in
+       which it first had its record, descriptor and head status, and the
+       pick takes the earliest key of the queue front, the report head and a
+       held report head. The record's two R beats move the later reads, so
+       the stream keeps its slack.
+     - ``latency_stream`` (case A2), the intake unit test's cached stream,
+       the dispatch proof (earliest key picked).
+   * - 22
+     - With every read at 2 cycles and a new report head at every pick, a
+       report head passed over by one fill pick lost its place to the next
+       report head and missed the bound.
+     - high
+     - A report head that loses waits in a hold and keeps its key. A fill
+       pick is taken only while the earliest prompt key has a spare slot for
+       each waiting candidate.
+     - ``latency_stream`` (case B), ``latency_contend``, the intake unit
+       test's late stream.
+   * - 23
+     - The plan's figures took the bound as R + 40. The interface counts the
+       read from the cycle after acceptance, so the bound is R + 39.
+     - low
+     - Slack is counted against R + 39, and the tests measure the read as
+       the interface does.
+     - ``latency_short``, ``latency_contend``, ``latency_stream``.
+   * - 24
+     - With FP32 lanes the split tables would bring back the range faults
+       (F up to 2^555, unscaled q up to 2^131, B up to 2^392).
+     - medium
+     - The curvature and axis tables hold xf lanes, and the intake places
+       their register files.
+     - ``range_extreme``, ``range_random``, the intake unit test.
+   * - 25
+     - A screened hit with w = +∞ carries an infinity into the xf operators.
+     - medium
+     - None needed. The conversion from FP32 reads exponent 255 as 2^128, as
+       the FP32 operators did, so every product and sum stays in the xf
+       range, and the status replaces the outputs.
+     - Top-level test ``errors`` with the operators' range assertions on.
+   * - 26
+     - A w_hit below 2^-126 was to be flushed as a flag only, so F used the
+       tiny value and ``gamma_out`` came out near 2^-109.5 instead of γ.
+     - high
+     - The xf w_hit itself is flushed to zero before its log, F and
+       ``w_out``.
+     - ``range_extreme`` (``w_hit_flush``).
+   * - 27
+     - The saturation and flush arms of the edge difference were to be kept
+       for their mutants, though no FP32 input reaches them.
+     - low
+     - The arms are removed, and their mutant row left the table.
+     - ``make mutants``.
+   * - 28
+     - p0 = (2^-110, 0, 0), p1 = (2^80, 2^80, 0), p2 = (2^81, 2^81, 0):
+       the high products of c_z cancel exactly at 2^161, −2^-29 and 2^-30
+       lie below the 96-bit window, and c comes out zero (a false
+       ``KrlStWorldDegen``). The issue's hit with c near 2^142 fails the
+       same way.
+     - high
+     - ``krl_fp_sop_sum`` sums every product in a second window as well,
+       and returns its rounding when the first sum cancels.
+     - The operator testbench (both triangles' products, lost products at 14
+       depths), ``range_extreme`` (``c_beyond_fp32``).
+   * - 29
+     - With the xf UVs, the major axis missed timing before placement
+       (−169.7 ps).
+     - medium
+     - Operands that screening flushed enter the xf operators through an
+       exponent-only conversion.
+     - Unit synthesis of ``krl_major_axis`` (+2.1 ps).
+
 Texture sampler
 ===============
 
