@@ -292,10 +292,10 @@ run as for any other test.
        hit in the cache, and the tag order is checked as in ``latency``.
    * - ``latency_short``
      - One hit at a time on a cached texture, four at each fixed read latency
-       of 2, 8, 16, 24, 28, 32 and 64 cycles from AR to RLAST, with
+       of 2 to 8, 16, 24, 28, 32 and 64 cycles from AR to RLAST, with
        ``ARREADY`` and the texture unit always ready. Each must meet the
        limit of ``latency``. A two-beat read takes at least 2 cycles, so 2 is
-       the shortest read. ``latency_short`` is a known failure in both builds.
+       the shortest read.
    * - ``latency_fill``
      - Attribute reads of exactly 61 cycles and descriptor fills of exactly
        200. Warps 0 to 30 each send one hit on a texture that is not cached,
@@ -348,8 +348,7 @@ run as for any other test.
        against the model. The model's ``γ_out`` of the second and third hits
        (1.539·10^-28 and -1.761·10^32) and its axis of the last two ((0.9586,
        -0.2848) and (0.1026, 0.9947)) are checked first against the values the
-       cases were written with. ``range_extreme`` is a known failure in both
-       builds.
+       cases were written with.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit
