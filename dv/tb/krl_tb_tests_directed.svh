@@ -888,9 +888,9 @@ typedef krl_ref_model::wide_t wide_t;
 // a·b - c·d as the block sums it, from the high and low parts of each difference: eight products
 // aligned under the largest in a window of 96 bits, whose last place is u. A product with bits
 // below u loses them, and with k such products the sum is only held to within k·u
-// (*Krump-LOD design*, section Geometry and the special-function unit). The known issue of
-// a cancelling window covers a sum smaller than 2^24·k·u, so range_random draws those hits
-// again.
+// (*Krump-LOD design*, section Geometry and the special-function unit). A sum smaller than
+// 2^24·k·u comes from the operator's second window, so range_random counts these hits and
+// needs enough of them.
 function automatic bit window_cancels(wide_t a, wide_t b, wide_t c, wide_t d);
   localparam int WindowBits = 96;
   localparam int Unit = krl_ref_model::UnitExponent;
@@ -959,22 +959,17 @@ function automatic word_t range_word();
 endfunction
 
 // One hit in 16 keeps its coordinates below 2^-36, so that world areas below 2^-126 occur.
-// Everything else is drawn field by field, the vertices independently. A hit that meets the
-// window limit is drawn again.
-int unsigned range_redrawn = 0;
+// Everything else is drawn field by field, the vertices independently.
+int unsigned range_cancelling = 0;
 
 function automatic krl_hit_item range_hit();
   word_case_t hit_case;
   krl_hit_req_t req;
   record_words_t record;
   desc_words_t desc;
-  bit cancels;
-  do begin
-    draw_range_case(hit_case);
-    word_request(hit_case, req, record, desc);
-    cancels = hit_window_cancels(req, record);
-    range_redrawn += cancels;
-  end while (cancels);
+  draw_range_case(hit_case);
+  word_request(hit_case, req, record, desc);
+  range_cancelling += hit_window_cancels(req, record);
   return word_hit(hit_case);
 endfunction
 
@@ -1062,8 +1057,10 @@ task automatic test_range_random();
   $display("FIGURES range_random: %0d hits, %0d of status 0 and %0d of status 1, beyond FP32:%s",
            items.size(), model.predicted_status[KrlStOk], model.predicted_status[KrlStWorldDegen],
            model.range_counts());
-  $display("range_random: %0d draws met the window limit of c or A_uv and were drawn again",
-           range_redrawn);
+  $display("range_random: %0d hits whose c or A_uv cancels in the first window", range_cancelling);
+  if (range_cancelling < RangeMinHits)
+    tb_error($sformatf("range_random: only %0d hits cancel in the first window, fewer than %0d",
+                       range_cancelling, RangeMinHits));
 
   // Enough hits of each kind that this build computes, and of both statuses
   for (int kind = 0; kind < krl_ref_model::NumRangeKinds; kind++) begin
