@@ -313,12 +313,10 @@ in A + 23 and read in A + 24.
 
 The RAM wrapper returns the old row for a read in the cycle of a write to it,
 and holds read data only until the next read, so the attribute phase takes each
-group in the cycle its data arrives. The q/dir and F groups share one table with
-a bit mask. Every q/dir write falls on an even cycle and every F write on an
-odd one, and the same holds for their reads the other way round, so the table
-sees at most one write and one read per cycle. γ does not pass through the
-position phase. It goes into the dispatch info table with the secondary flag
-and the screening status at acceptance.
+group in the cycle its data arrives. Every group has its own table with one
+writer and one reader, so no table needs a write mux or a bit mask. γ does not
+pass through the position phase. It goes into the dispatch info table with the
+secondary flag and the screening status at acceptance.
 
 A reset clears the position reports, the line of dispatched tags that drives
 the reads and every valid bit, so no write or read of a hit in flight survives
@@ -594,10 +592,8 @@ Each cone group has its own table of 128 rows, and a build has only the tables
 of its features. The base group is 151 bits wide. It holds w_hit as the FP32
 ``w_out``, the logs of w_hit, cd and cc (s10.20) and three flags. The scaled
 direction gives dd in [1, 12), so its log is stored as s2.20 and sign-extended
-where the cone update reads it. The q/dir and F groups share a 341-bit table
-(q1 and q2 in xf and the direction in FP32, 306 bits, and F in xf, 35 bits),
-which is written with a bit mask because the two groups arrive in different
-cycles. The axis group holds the high and low parts of B1 and B2 in xf, 140
+where the cone update reads it. The q/dir group holds q1 and q2 in xf and the
+direction in FP32 (306 bits), and the F group holds F in xf (35 bits). The axis group holds the high and low parts of B1 and B2 in xf, 140
 bits. The reorder-buffer row is 82 bits, plus 46 bits of minor level and major
 axis in builds with the anisotropic footprint. ``krl_pkg`` packs the result
 groups of a build into that row and unpacks them, leaving the missing fields
@@ -613,9 +609,9 @@ follows the width.
      - Minimal build
      - Form
    * - Cone tables
-     - 128 x 151, 128 x 341 and 128 x 140
+     - 128 x 151, 128 x 306, 128 x 35 and 128 x 140
      - 128 x 151
-     - 3, 6 and 3 register-file macros (3 in the minimal build)
+     - 3, 5, 1 and 3 register-file macros (3 in the minimal build)
    * - Dispatch info (secondary flag, status and γ)
      - 128 x 37
      - 128 x 37

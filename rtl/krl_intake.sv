@@ -93,24 +93,12 @@ module krl_intake
   } tag_info_t;
 
   typedef struct packed {
-    xf_t            f;
-    krl_cone_qdir_t qdir;
-  } curv_row_t;
-
-  typedef struct packed {
     logic            valid;
     logic [TagW-1:0] tag;
   } line_entry_t;
 
   localparam int unsigned InfoW = $bits(tag_info_t);
   localparam krl_sched_t Sched = krl_schedule(Cfg);
-
-  // q/dir and F are written in different cycles. The xf q lanes and the FP32
-  // direction lanes differ in width, so the curvature table masks bit by bit.
-  localparam int unsigned CurvW = $bits(curv_row_t);
-  localparam int unsigned QdirLanes = ConeQdirW;
-  localparam int unsigned FLanes = ConeFW;
-  localparam int unsigned CurvLanes = QdirLanes + FLanes;
 
   // Dispatched-tag line, loaded in attribute cycle 0
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
@@ -467,10 +455,6 @@ module krl_intake
       || (Cfg.en_aniso && Sched.aniso_rd == 0)) begin : gen_bad_sched
     $error("krl_intake: the position report must come on an even cycle and no read at cycle 0");
   end
-  if (Cfg.en_curvature && ((Sched.qdir_rd + Sched.f_rd) % 2 == 0
-      || (Sched.qdir_wr + Sched.f_wr) % 2 == 0)) begin : gen_bad_curv_sched
-    $error("krl_intake: q/dir and F must be written and read on opposite phases");
-  end
 
   // Dispatched-tag line
   // It shifts on odd cycles and loads in attribute cycle 0, so slot m holds
@@ -521,42 +505,45 @@ module krl_intake
 
   assign base_o = cone_base_unpack(base_rd_row);
 
-  // Curvature group, q/dir and F in one table with a lane mask
+  // q/dir and F groups
   logic            qdir_rd_en;
   logic [TagW-1:0] qdir_rd_tag;
   logic            f_rd_en;
   logic [TagW-1:0] f_rd_tag;
 
   if (Cfg.en_curvature) begin : gen_curv
-    curv_row_t curv_wr;
-    curv_row_t curv_rd;
+    assign qdir_rd_en  = line_q[QdirSlot].valid && phase_i == QdirPhase;
+    assign qdir_rd_tag = line_q[QdirSlot].tag;
+    assign f_rd_en     = line_q[FSlot].valid && phase_i == FPhase;
+    assign f_rd_tag    = line_q[FSlot].tag;
 
-    assign qdir_rd_en   = line_q[QdirSlot].valid && phase_i == QdirPhase;
-    assign qdir_rd_tag  = line_q[QdirSlot].tag;
-    assign f_rd_en      = line_q[FSlot].valid && phase_i == FPhase;
-    assign f_rd_tag     = line_q[FSlot].tag;
-
-    assign curv_wr.f    = f_i;
-    assign curv_wr.qdir = qdir_i;
-
-    krl_ram_1r1w_mask #(
+    krl_ram_1r1w #(
         .Depth(NumTags),
-        .Width(CurvW),
-        .MaskW(CurvLanes)
-    ) u_curv_table (
+        .Width(ConeQdirW)
+    ) u_qdir_table (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .wr_en_i  (qdir_wr_i || f_wr_i),
-        .wr_addr_i(qdir_wr_i ? qdir_wr_tag_i : f_wr_tag_i),
-        .wr_data_i(curv_wr),
-        .wr_mask_i({{FLanes{f_wr_i}}, {QdirLanes{qdir_wr_i}}}),
-        .rd_en_i  (qdir_rd_en || f_rd_en),
-        .rd_addr_i(qdir_rd_en ? qdir_rd_tag : f_rd_tag),
-        .rd_data_o(curv_rd)
+        .wr_en_i  (qdir_wr_i),
+        .wr_addr_i(qdir_wr_tag_i),
+        .wr_data_i(qdir_i),
+        .rd_en_i  (qdir_rd_en),
+        .rd_addr_i(qdir_rd_tag),
+        .rd_data_o(qdir_o)
     );
 
-    assign qdir_o = curv_rd.qdir;
-    assign f_o    = curv_rd.f;
+    krl_ram_1r1w #(
+        .Depth(NumTags),
+        .Width(ConeFW)
+    ) u_f_table (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (f_wr_i),
+        .wr_addr_i(f_wr_tag_i),
+        .wr_data_i(f_i),
+        .rd_en_i  (f_rd_en),
+        .rd_addr_i(f_rd_tag),
+        .rd_data_o(f_o)
+    );
   end else begin : gen_no_curv
     assign qdir_rd_en  = 1'b0;
     assign qdir_rd_tag = '0;
@@ -706,10 +693,6 @@ module krl_intake
   aniso_read_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aniso_rd_en |-> dispatched_q[aniso_rd_tag] && aniso_written_q[aniso_rd_tag]);
-  curv_one_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdir_wr_i && f_wr_i));
-  curv_one_read_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdir_rd_en && f_rd_en));
 `endif
 
 endmodule

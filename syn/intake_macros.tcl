@@ -10,7 +10,7 @@ set core_top [expr {double([$core yMax]) / $dbu}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # Macros in table order, then column order
-set tables {base curv aniso info}
+set tables {base qdir f aniso info}
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
