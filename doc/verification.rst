@@ -252,6 +252,12 @@ run as for any other test.
        the same register come in cycle 0, and the read must complete with no
        wait state and the reset value. Every register must then read its
        reset value.
+   * - ``reset_tag_reuse``
+     - A secondary hit with a 2-cycle read and a 2-cycle descriptor fill is
+       cut by a reset of 1 to 3 cycles, 1 to 72 cycles after its accept, and
+       a hit on the same texture follows in the first cycle after reset. It
+       must take the same tag (checked by its ARID) and return the model's
+       values.
    * - ``reset_points``
      - 24 resets, three at each of eight traffic points (beat 0 of an
        attribute burst taken and beat 1 not, a descriptor beat valid and not
@@ -306,6 +312,23 @@ run as for any other test.
        sending cached hits 6 cycles apart, from 40 cycles before the return to
        40 after in steps of 10. Every cached hit is its warp's head and must
        meet the limit of ``latency``.
+   * - ``latency_contend``
+     - A hit with a read of 2 or 3 cycles from an idle warp, 60 cycles after
+       two older heads on warps 1 and 2 whose long reads are placed beat by
+       beat to end 1 to 40 cycles after its own, with both accept orders so
+       that either older hit can hold the lower tag. All three hits must meet
+       the limit of ``latency``, and the beats must land where they were
+       placed.
+   * - ``latency_stream``
+     - Three cases, four rounds each. In A a cached hit H with a 60-cycle
+       read is followed by 300 screened hits (w = NaN) from warps 1 to 31,
+       one every even cycle, and in A2 by 600 cycles of cached hits with
+       2-cycle reads from warps 1 to 31 in turn. In B warps 0 to 7 wait on
+       one descriptor fill of 100 to 220 cycles while cached hits with
+       2-cycle reads stream from warps 8 to 31. Every hit at its warp's head
+       with its descriptor cached must meet the limit of ``latency``, no
+       screened hit may send a read, and every released head must be
+       answered before the stream ends. The last check is the known failure.
    * - ``throughput``, ``throughput_burst``
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
@@ -353,6 +376,14 @@ run as for any other test.
        -1.761·10^32), its axis of two hits ((0.9586, -0.2848) and (0.1026,
        0.9947)) and its outputs of the later hits are checked first against
        the values the cases were written with.
+   * - ``range_random``
+     - 20,000 hits whose FP32 fields take a biased exponent uniform over 0 to
+       254 (0 gives a zero or a denormal), vertices drawn independently and
+       one hit in 16 kept below 2^-36 so that both statuses occur. Every
+       field is checked against the model. The test fails unless the model
+       reports at least 200 hits for each kind of intermediate beyond the
+       FP32 range that the build computes, 200 of each status and 200 whose
+       c or A_uv cancels in the first window of its sum.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit
