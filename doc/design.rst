@@ -404,7 +404,10 @@ a multiple of u, whatever its sign, so with k products losing bits the window
 sum S lies below the exact sum E by less than k·u. A negative S within
 (k − 1)·u of zero can therefore hide an exact zero, and so can S = 0 and
 S = −u for any k. These sums form the zero band, and for them the result
-comes from a second window. The outputs follow from k and S:
+comes from a second window. A sum outside the band but below 2^(24 + c)·u in
+magnitude (c as below) is no better, because k·u can then exceed 2^-24 of
+\|E\|, so the second window takes it as well unless it is deep. The outputs
+follow from k and S:
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +419,8 @@ comes from a second window. The outputs follow from k and S:
    * - k = 0
      - E rounded once to nearest even
      - E − ``res_o`` rounded once to nearest even
-   * - k ≥ 1 and S in the zero band
+   * - k ≥ 1 and S in the zero band, or \|S\| < 2^(24 + c)·u and a
+       second window that is not deep
      - the second window's result
      - the second window's low part
    * - any other k ≥ 1
@@ -424,10 +428,11 @@ comes from a second window. The outputs follow from k and S:
        2^24·u (S for S ≥ 0, S + u for S < 0)
      - (S + u/2) − ``res_o`` under the same rule as ``res_o``
 
-The second window is as wide as the adder of the first (``WinW`` plus
-⌈log2 n⌉ + 1 bits for n products) and sums every product modulo its width,
-floored to its own last place u2. Its sign bit sits c = ⌈log2(n + 1)⌉ places
-above a reference place. That place is u when the highest product that lost
+The second window is 25 bits wider than the adder of the first (``WinW`` plus
+⌈log2 n⌉ + 26 bits for n products) and sums every product modulo its width,
+floored to its own last place u2. Its sign bit sits c + 25 places above a
+reference place, with c = ⌈log2(n + 1)⌉, so that it holds every sum below
+2^(24 + c)·u that the first window hands over. That place is u when the highest product that lost
 bits has the top of its 48-bit field at most c + 26 places below u. The
 window then continues the first one downward, and its sum S2 is E floored
 product by product to u2. When that product lies deeper, the reference is the
@@ -438,7 +443,10 @@ exact, with the second window's sum as its low part, because the lost bits
 stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
 With k2 products losing bits below u2, S2 gives the results by the first
 table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
-in its own zero band returns +0 on both outputs.
+in its own zero band returns +0 on both outputs. The shared normalizer is as
+wide as the first window's magnitude, so an S2 that reaches above it hands its
+25 lowest bits to the sticky bit. ``res_o`` is still rounded correctly, and
+the low part counts the dropped bits as one more lost product.
 
 In every case a result below 2^-1022 is flushed to a zero of its sign, and
 one that rounds to 2^1024 or more saturates to infinity, with ``res_lo_o``
@@ -457,7 +465,10 @@ parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
   product loses bits below u2. Otherwise ``res_o`` is within k2·u2 plus half
   its own ulp of E, and a zero ``res_o`` means \|E\| < k2·u2.
 * Outside the zero band ``res_o`` is within k·u plus half its own ulp of E
-  and never zero.
+  and never zero. With a second window that is not deep this holds only for
+  \|S\| ≥ 2^(24 + c)·u, which keeps k·u within 2^-24 of \|E\|, and smaller
+  sums follow the zero band's rule. A deep second window outside the zero band
+  leaves the bound as it is.
 
 Flooring makes a product and its exact negative sum to −u, so the cross
 product of two equal high and low edges, whose eight products cancel in four

@@ -5,8 +5,8 @@
 // exponent in a window of WinW bits, and a second window sums the same products modulo its
 // width, placed just above the bits that the first one drops. Both are compressed and added
 // side by side, and stage 5 passes the second one to the normalizer when the first cancels to
-// its zero band. The chosen sum is rounded once, and with HasLow set stages 6 and 7 round the
-// residual a second time.
+// its zero band or to a sum too small for its error. The chosen sum is rounded once, and
+// with HasLow set stages 6 and 7 round the residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
@@ -35,9 +35,14 @@ module krl_fp_sop_sum
   localparam int unsigned First = 0;
   localparam int unsigned Second = 1;
 
-  // The second window is as wide as the first, and its sign bit sits CountW bits above
-  // the highest product place it holds.
-  localparam int unsigned SpreadW = SumW + Fp32ProdW - 1;
+  // The second window reaches Rise bits higher than the first one's adder, so that it also
+  // holds every sum that the first window left below 2^SmallW units. Its sign bit sits
+  // CountW + Rise bits above its reference place.
+  localparam int unsigned Rise = XfMantW + 1;
+  localparam int unsigned SmallW = XfMantW + CountW;
+  localparam int unsigned RowW = SumW + Rise;
+  localparam int unsigned AbsRowW = RowW - 1;
+  localparam int unsigned SpreadW = RowW + Fp32ProdW - 1;
   localparam int unsigned PlaceW = $clog2(SpreadW);
   localparam int Lift = int'(CountW) + 1 + int'(WinW) - int'(SumW);
 
@@ -143,7 +148,7 @@ module krl_fp_sop_sum
   // rounded toward minus infinity, and the sticky bit means slightly more.
   // The second window drops the bits above its top, which leaves every sum that
   // fits in it unchanged.
-  logic [SumW-1:0] term_row[NumWindows][NumTerms];
+  logic [RowW-1:0] term_row[NumWindows][NumTerms];
   logic [NumTerms-1:0] lost_second;
   logic [CountW-1:0] carry_count[NumWindows], lost_count[NumWindows];
   logic [CountW-1:0] negative_lost;
@@ -157,14 +162,14 @@ module krl_fp_sop_sum
     for (int i = 0; i < NumTerms; i++) begin
       logic        [  WinW-1:0] aligned;
       logic        [ShiftW-1:0] shift;
-      logic        [  SumW-1:0] placed;
+      logic        [  RowW-1:0] placed;
       krl_fp_exp_t              place;
 
       // A zero operand still yields the product of its implicit ones, so its shift saturates.
       shift = (s2_shift_q[i] >= XfExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
           : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
-      term_row[First][i] = s2_sign_q[i] ? ~SumW'(aligned) : SumW'(aligned);
+      term_row[First][i] = s2_sign_q[i] ? ~RowW'(aligned) : RowW'(aligned);
       carry_count[First] += CountW'(s2_sign_q[i] && !s2_lost_q[i]);
       lost_count[First] += CountW'(s2_lost_q[i]);
       negative_lost += CountW'(s2_sign_q[i] && s2_lost_q[i]);
@@ -174,7 +179,7 @@ module krl_fp_sop_sum
       if (!s2_nonzero_q[i] || place < 0 || place >= krl_fp_exp_t'(SpreadW)) begin
         placed = '0;
       end else begin
-        placed = SumW'((SpreadW'(s2_product_q[i]) << place[PlaceW-1:0]) >> (Fp32ProdW - 1));
+        placed = RowW'((SpreadW'(s2_product_q[i]) << place[PlaceW-1:0]) >> (Fp32ProdW - 1));
       end
       lost_second[i] = s2_nonzero_q[i] &&
           (place + krl_fp_exp_t'(s2_zeros_q[i]) < krl_fp_exp_t'(Fp32ProdW - 1));
@@ -184,7 +189,7 @@ module krl_fp_sop_sum
     end
   end
 
-  logic [SumW-1:0] s3_row_a_q[NumWindows], s3_row_b_q[NumWindows];
+  logic [RowW-1:0] s3_row_a_q[NumWindows], s3_row_b_q[NumWindows];
   logic [NumWindows-1:0] s3_sticky_q;
   logic [CountW-1:0] s3_lost_count_q[NumWindows];
   logic [CountW-1:0] s3_negative_lost_q;
@@ -193,18 +198,18 @@ module krl_fp_sop_sum
   krl_fp_exp_t s3_offset_q;
 
   for (genvar w = 0; w < NumWindows; w++) begin : g_window
-    logic [SumW-1:0] csa_in[NumRows];
+    logic [RowW-1:0] csa_in[NumRows];
 
     for (genvar i = 0; i < NumTerms; i++) begin : g_csa_in
       assign csa_in[i] = term_row[w][i];
     end
-    assign csa_in[NumTerms] = SumW'(carry_count[w]);
+    assign csa_in[NumTerms] = RowW'(carry_count[w]);
 
     for (genvar l = 0; l <= CsaLevels; l++) begin : g_csa_level
       localparam int unsigned InRows = l == 0 ? NumRows : rows_after(l - 1);
       localparam int unsigned Groups = l == 0 ? 0 : InRows / 3;
       localparam int unsigned OutRows = InRows - Groups;
-      logic [SumW-1:0] rows[NumRows];
+      logic [RowW-1:0] rows[NumRows];
       if (l == 0) begin : g_first
         assign rows = csa_in;
       end else begin : g_compress
@@ -214,12 +219,12 @@ module krl_fp_sop_sum
                            ^ g_csa_level[l-1].rows[3*(o/2)+2];
           end else if (o < 2 * Groups) begin : g_carry
             assign rows[o] = {
-              (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0])
-                  | (g_csa_level[l-1].rows[3*(o/2)][SumW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0])
-                  | (g_csa_level[l-1].rows[3*(o/2)+1][SumW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+2][SumW-2:0]),
+              (g_csa_level[l-1].rows[3*(o/2)][RowW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+1][RowW-2:0])
+                  | (g_csa_level[l-1].rows[3*(o/2)][RowW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+2][RowW-2:0])
+                  | (g_csa_level[l-1].rows[3*(o/2)+1][RowW-2:0]
+                  & g_csa_level[l-1].rows[3*(o/2)+2][RowW-2:0]),
               1'b0
             };
           end else if (o < OutRows) begin : g_pass
@@ -248,20 +253,27 @@ module krl_fp_sop_sum
 
   // Stage 4: carry-propagate adds and magnitudes
   // A negative sum with a sticky bit has a magnitude just below its negation, so
-  // the one's complement is taken instead of the two's complement.
-  logic [SumW-1:0] sum_pos[NumWindows];
-  logic [AbsW-1:0] sum_neg[NumWindows];
+  // the one's complement is taken instead of the two's complement. The first window
+  // uses only the low SumW bits of its rows.
+  logic [RowW-1:0] sum_pos[NumWindows];
+  logic [AbsRowW-1:0] mag_pos[NumWindows], mag_floor[NumWindows], mag_neg[NumWindows];
   logic [NumWindows-1:0] negative;
 
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
-      sum_pos[w]  = s3_row_a_q[w] + s3_row_b_q[w];
-      sum_neg[w]  = AbsW'(~s3_row_a_q[w] + ~s3_row_b_q[w] + SumW'(2));
-      negative[w] = sum_pos[w][SumW-1];
+      sum_pos[w]   = s3_row_a_q[w] + s3_row_b_q[w];
+      mag_pos[w]   = sum_pos[w][AbsRowW-1:0];
+      mag_floor[w] = ~sum_pos[w][AbsRowW-1:0];
+      mag_neg[w]   = AbsRowW'(~s3_row_a_q[w] + ~s3_row_b_q[w] + RowW'(2));
     end
+    negative[First] = sum_pos[First][SumW-1];
+    negative[Second] = sum_pos[Second][RowW-1];
+    mag_pos[First][AbsRowW-1:AbsW] = '0;
+    mag_floor[First][AbsRowW-1:AbsW] = '0;
+    mag_neg[First][AbsRowW-1:AbsW] = '0;
   end
 
-  logic [AbsW-1:0] s4_mag_q[NumWindows];
+  logic [AbsRowW-1:0] s4_mag_q[NumWindows];
   logic [NumWindows-1:0] s4_sign_q, s4_sticky_q;
   logic [CountW-1:0] s4_zero_span_q[NumWindows];
   logic [CountW-1:0] s4_negative_lost_q;
@@ -272,11 +284,11 @@ module krl_fp_sop_sum
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < NumWindows; w++) begin
       if (!negative[w]) begin
-        s4_mag_q[w] <= sum_pos[w][AbsW-1:0];
+        s4_mag_q[w] <= mag_pos[w];
       end else if (s3_sticky_q[w]) begin
-        s4_mag_q[w] <= ~sum_pos[w][AbsW-1:0];
+        s4_mag_q[w] <= mag_floor[w];
       end else begin
-        s4_mag_q[w] <= sum_neg[w];
+        s4_mag_q[w] <= mag_neg[w];
       end
       s4_zero_span_q[w] <= s3_lost_count_q[w] - CountW'(1);
     end
@@ -292,25 +304,39 @@ module krl_fp_sop_sum
   // Each product that lost bits was floored, so k of them leave the exact sum up to k window
   // units above the window sum. A negative window sum within k - 1 units of zero can thus
   // hide an exact zero, and every such sum is in the zero band. A magnitude of 0 already
-  // covers the sums 0 and -1.
+  // covers the sums 0 and -1. Outside the band a first sum below 2^SmallW units is still
+  // too close to its error of up to NumTerms units, so a shallow second window takes over.
   logic [NumWindows-1:0] near_zero, in_band;
-  logic cancel;
+  logic shallow, cancel;
 
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
-      near_zero[w] = s4_sign_q[w] && s4_sticky_q[w] && s4_mag_q[w][AbsW-1:CountW] == '0
+      near_zero[w] = s4_sign_q[w] && s4_sticky_q[w] && s4_mag_q[w][AbsRowW-1:CountW] == '0
           && s4_mag_q[w][CountW-1:0] < s4_zero_span_q[w];
       in_band[w] = s4_mag_q[w] == '0 || near_zero[w];
     end
-    cancel = s4_sticky_q[First] && in_band[First];
+    shallow = !s4_deep_q && s4_mag_q[First][AbsRowW-1:SmallW] == '0;
+    cancel  = s4_sticky_q[First] && (in_band[First] || shallow);
   end
 
-  // The window is chosen before the normalizer, so that both share it.
+  // The window is chosen before the normalizer, so that both share it. A second sum that
+  // reaches above the first adder's width gives up its low Rise bits to the sticky bit.
   logic [AbsW-1:0] chosen_mag, norm;
   logic [AbsCountW-1:0] mag_zeros;
+  logic second_high, second_sticky;
   krl_fp_exp_t norm_exp;
 
-  assign chosen_mag = cancel ? s4_mag_q[Second] : s4_mag_q[First];
+  always_comb begin
+    second_high   = s4_mag_q[Second][AbsRowW-1:AbsW] != '0;
+    second_sticky = s4_sticky_q[Second] || (second_high && s4_mag_q[Second][Rise-1:0] != '0);
+    if (!cancel) begin
+      chosen_mag = AbsW'(s4_mag_q[First]);
+    end else if (second_high) begin
+      chosen_mag = s4_mag_q[Second][AbsRowW-1:Rise];
+    end else begin
+      chosen_mag = AbsW'(s4_mag_q[Second]);
+    end
+  end
 
   krl_fp_lzc #(
       .Width(AbsW)
@@ -327,6 +353,9 @@ module krl_fp_sop_sum
              - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias) + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
     if (cancel) begin
       norm_exp += s4_offset_q;
+    end
+    if (cancel && second_high) begin
+      norm_exp += krl_fp_exp_t'(Rise);
     end
   end
 
@@ -362,7 +391,7 @@ module krl_fp_sop_sum
     s5_exp_q  <= norm_exp;
     if (cancel) begin
       s5_sign_q   <= s4_sign_q[Second];
-      s5_sticky_q <= s4_sticky_q[Second];
+      s5_sticky_q <= second_sticky;
       s5_zero_q   <= in_band[Second] && !use_whole;
     end else begin
       s5_sign_q   <= s4_sign_q[First];

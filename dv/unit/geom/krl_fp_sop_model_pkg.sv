@@ -116,6 +116,11 @@ package krl_fp_sop_model_pkg;
     return x < 0 ? -x : x;
   endfunction
 
+  // Magnitude of a window value, one less for a negative one with a fraction
+  function automatic exact_t floor_magnitude_of(exact_t whole, bit fraction);
+    return whole < 0 ? -whole - exact_t'(fraction) : whole;
+  endfunction
+
   // A window value held as a whole part and a flag for a fraction strictly between 0 and 1
   function automatic rounded_t round_window(exact_t whole, bit fraction, int unit_log2);
     /* verilator no_inline_task */
@@ -206,10 +211,51 @@ package krl_fp_sop_model_pkg;
       m.res_lo = '0;
       return m;
     end
+    if (fraction && !deep_loss(
+            m, a, b, win_w
+        ) && floor_magnitude(
+            m.window_sum
+        ) < (exact_t'(1) <<< small_log2(
+            a.size()
+        ))) begin
+      return second_window(m, a, b, neg, win_w);
+    end
     rounded = round_window(m.window_sum, fraction, m.unit_log2);
     m.res = rounded.value;
     m.res_lo = low_part(m.res, rounded, m.window_sum, fraction, m.unit_log2);
     return m;
+  endfunction
+
+  // A first sum with lost products whose magnitude (floored) is below 2^(24 + c) units
+  // cannot hold 24 bits beyond its error, so a second window that is not deep takes it.
+  function automatic int small_log2(int terms);
+    return int'(MantW) + $clog2(terms + 1);
+  endfunction
+
+  function automatic exact_t floor_magnitude(exact_t window_sum);
+    return window_sum < 0 ? -window_sum - 1 : window_sum;
+  endfunction
+
+  // The highest product with lost bits has its top place more than c + 26 places below the
+  // first window's last place.
+  function automatic bit deep_loss(sop_model_t m, xf_bits_t a[], xf_bits_t b[], int unsigned win_w);
+    /* verilator no_inline_task */
+    exact_t unit_mask;
+    int exp_lost_max;
+    exp_lost_max = -1;
+    unit_mask = (exact_t'(1) <<< m.unit_log2) - 1;
+    foreach (a[i]) begin
+      if ((product(
+              a[i], b[i], 1'b0
+          ) & unit_mask) != 0 && exp_of(
+              a[i]
+          ) + exp_of(
+              b[i]
+          ) > exp_lost_max) begin
+        exp_lost_max = exp_of(a[i]) + exp_of(b[i]);
+      end
+    end
+    return int'(win_w) - 1 - (m.exp_max - exp_lost_max) < -($clog2(a.size() + 1) + int'(MantW) + 2);
   endfunction
 
   function automatic bit in_zero_band(exact_t window_sum, int lost);
@@ -232,8 +278,8 @@ package krl_fp_sop_model_pkg;
   function automatic sop_model_t second_window(sop_model_t m, xf_bits_t a[], xf_bits_t b[],
                                                bit neg[], int unsigned win_w);
     /* verilator no_inline_task */
-    exact_t p, unit_mask, second_sum, whole, lost_part;
-    int count_w, exp_lost_max, top, deep_gap;
+    exact_t p, unit_mask, second_sum, whole, lost_part, coarse, magnitude;
+    int count_w, exp_lost_max, top, deep_gap, sum_w;
     bit deep, fraction;
     rounded_t rounded, whole_rounded;
 
@@ -272,6 +318,21 @@ package krl_fp_sop_model_pkg;
       end
     end
     fraction = m.lost_second > 0;
+
+    // A second sum that reaches past the first window's adder, whose width is win_w plus
+    // clog2(n) + 1 bits, loses 25 low bits to the fraction flag, as in the operator. Dropped
+    // bits count as one more lost product.
+    sum_w = int'(win_w) + $clog2(a.size()) + 1;
+    magnitude = floor_magnitude_of(second_sum, fraction);
+    if (!deep && magnitude >= (exact_t'(1) <<< (sum_w - 1))) begin
+      coarse = magnitude >>> (MantW + 1);
+      if ((magnitude & ((exact_t'(1) <<< (MantW + 1)) - 1)) != 0) begin
+        fraction = 1'b1;
+        m.lost_second++;
+      end
+      second_sum = second_sum < 0 ? -coarse - exact_t'(fraction) : coarse;
+      m.unit_second_log2 += int'(MantW) + 1;
+    end
 
     // Whole units above a deep second window
     if (deep && whole != 0) begin

@@ -24,6 +24,22 @@ module tb_krl_fp_sop;
   localparam logic [2:0][31:0] PowerVertex1 = {32'h0, 32'h67800000, 32'h67800000};
   localparam logic [2:0][31:0] PowerVertex2 = {32'h0, 32'h68000000, 32'h68000000};
 
+  // UV triples (u0, v0, u1, v1, u2, v2 from index 0) whose A_uv leaves a first sum of a few
+  // units to well below 2^27 units, outside the zero band
+  localparam int NumAreas = 10;
+  localparam logic [5:0][31:0] AreaUv[NumAreas] = '{
+      {32'ha2fb144c, 32'hc2515f3a, 32'h0ebac650, 32'h225fd055, 32'h67a9d4e4, 32'hefbd806c},
+      {32'h0320df72, 32'h24c746f6, 32'h040d7cd6, 32'haf7edf8b, 32'h7aa8d5a3, 32'h5d126ca1},
+      {32'h091892ad, 32'h03dbbac2, 32'h4e2f1e8f, 32'h48c871c5, 32'hfc27a005, 32'h7d997d20},
+      {32'hb2c851c9, 32'h0db7de75, 32'hb3bfa92e, 32'hcb764740, 32'h65e85425, 32'h7a23b885},
+      {32'h3920b70c, 32'h17ec5690, 32'h22466203, 32'h2641dfae, 32'he757b98b, 32'hff117425},
+      {32'h35b01d04, 32'hc8b0d219, 32'h86f7a23f, 32'h87e77c38, 32'hf9bb6905, 32'hf6267632},
+      {32'h9c466f9e, 32'hc872a2b2, 32'h10bc5002, 32'hc39a74a1, 32'he646eaba, 32'hf6916d54},
+      {32'h180a1c77, 32'h14e27966, 32'h0a444f9e, 32'h1d485f2b, 32'h45882917, 32'h5d1d2d1f},
+      {32'h2ed89e6d, 32'ha50c978e, 32'h937ecb0f, 32'h0fcf41e3, 32'hddddf87c, 32'he0586842},
+      {32'h2d29687d, 32'h45a69118, 32'h981c7d59, 32'h34f6a802, 32'h7f73ef1f, 32'hf4164a6a}
+  };
+
   logic clk = 1'b0;
   longint unsigned cycle = 0;
   int errors = 0;
@@ -178,6 +194,17 @@ module tb_krl_fp_sop;
     return cross_component(v, e1[(axis+1)%3], e2[(axis+2)%3], e1[(axis+2)%3], e2[(axis+1)%3], low);
   endfunction
 
+  // A_uv = du1 dv2 - du2 dv1 of a UV triple
+  function automatic vector_t area_case(vector_t v, logic [5:0][31:0] uv);
+    /* verilator no_inline_task */
+    xf_bits_t du1[2], dv1[2], du2[2], dv2[2];
+    two_diff_exact(krl_pkg::xf_from_fp32(uv[2]), krl_pkg::xf_from_fp32(uv[0]), du1[1], du1[0]);
+    two_diff_exact(krl_pkg::xf_from_fp32(uv[3]), krl_pkg::xf_from_fp32(uv[1]), dv1[1], dv1[0]);
+    two_diff_exact(krl_pkg::xf_from_fp32(uv[4]), krl_pkg::xf_from_fp32(uv[0]), du2[1], du2[0]);
+    two_diff_exact(krl_pkg::xf_from_fp32(uv[5]), krl_pkg::xf_from_fp32(uv[1]), dv2[1], dv2[0]);
+    return cross_component(v, du1, dv2, du2, dv1, 1'b0);
+  endfunction
+
   // One component of the cross product of a given triangle's edges
   function automatic vector_t triangle_case(vector_t v, logic [2:0][31:0] p0, logic [2:0][31:0] p1,
                                             logic [2:0][31:0] p2, int axis, bit low);
@@ -212,12 +239,14 @@ module tb_krl_fp_sop;
   // it. Index 0 to 5 are cross products of two equal edges, 6 to 13 the small groups, 14 to
   // 18 the ends of the exponent range, 19 to 27 the cross products of the two triangles
   // that cancel in the window, and from 28 on lost products at many depths under L - L,
-  // without and with whole units kept in the window, and sums in the zero band of the second
-  // window. A list that does not fit the set comes back with kind -1.
+  // without and with whole units kept in the window, sums in the zero band of the second
+  // window, and after them the UV areas. A list that does not fit the set comes back with
+  // kind -1.
   localparam int NumDepths = 14;
   localparam int Depths[NumDepths] = '{1, 2, 20, 28, 29, 30, 31, 32, 40, 60, 100, 200, 500, 1500};
   localparam int DepthBase = 28;
-  localparam int unsigned NumDirected = DepthBase + 2 * NumDepths + 3;
+  localparam int AreaBase = DepthBase + 2 * NumDepths + 3;
+  localparam int unsigned NumDirected = AreaBase + NumAreas;
 
   // A product of about 2^exponent with the given fraction, split over a and b
   function automatic vector_t set_product(vector_t v, int i, bit sign, int exponent,
@@ -248,6 +277,12 @@ module tb_krl_fp_sop;
         v = triangle_case(v, PowerVertex0, PowerVertex1, PowerVertex2, index == 27 ? 0 : 2,
                           index == 26);
       end
+      v.kind = 100 + index;
+      return v;
+    end
+    if (index >= AreaBase) begin
+      if (terms < 8) return v;
+      v = area_case(v, AreaUv[index-AreaBase]);
       v.kind = 100 + index;
       return v;
     end
