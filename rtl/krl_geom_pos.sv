@@ -93,10 +93,6 @@ module krl_geom_pos
   localparam int unsigned HoldCycle = WeightCycle + SopLat + 1;
   localparam int unsigned AnisoCycle = HoldCycle + 1;
 
-  function automatic int unsigned max_of(int unsigned a, int unsigned b);
-    return a > b ? a : b;
-  endfunction
-
   localparam int unsigned Latency = BaseCycle;
   localparam krl_sched_t Sched = krl_schedule(Cfg);
 

@@ -101,10 +101,6 @@ module krl_intake
   localparam krl_sched_t Sched = krl_schedule(Cfg);
 
   // Dispatched-tag line, loaded in attribute cycle 0
-  function automatic int unsigned max_of(int unsigned a, int unsigned b);
-    return a > b ? a : b;
-  endfunction
-
   localparam int unsigned LastRead = max_of(
       max_of(Sched.base_rd, Sched.aniso_rd), max_of(Sched.qdir_rd, Sched.f_rd)
   );

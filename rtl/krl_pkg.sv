@@ -657,6 +657,10 @@ package krl_pkg;
     return (read_cycle - load_cycle - 1) / 2;
   endfunction
 
+  function automatic int unsigned max_of(int unsigned a, int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
   function automatic logic status_is_error(krl_status_e status);
     return status[StatusW-1];
   endfunction
