@@ -76,41 +76,42 @@ module krl_fp_sop_sum
 
   // Stage 2: full products, largest exponents and alignment
   logic [NumTerms-1:0][Fp32ProdW-1:0] product;
-  logic [NumTerms-1:0] is_max, lost, is_lost_max;
+  logic [NumTerms-1:0] lost;
   logic [XfExpSumW-1:0] exp_max, exp_lost_max;
   logic [NumTerms-1:0][XfExpSumW-1:0] shift_full;
   logic deep;
   krl_fp_exp_t offset;
 
   // The largest exponents are picked by comparing all pairs at once to keep the stage short.
-  always_comb begin
-    exp_max = '0;
+  function automatic logic [XfExpSumW-1:0] largest_exp(logic [NumTerms-1:0][XfExpSumW-1:0] exps,
+                                                       logic [NumTerms-1:0] among);
+    logic [XfExpSumW-1:0] largest;
+    logic                 is_largest;
+    largest = '0;
     for (int i = 0; i < NumTerms; i++) begin
-      product[i] = Fp32ProdW'(part_lo_i[i]) + (Fp32ProdW'(part_hi_i[i]) << Fp32SplitW);
-      is_max[i]  = 1'b1;
+      is_largest = among[i];
       for (int j = 0; j < NumTerms; j++) begin
-        if (exp_sum_i[j] > exp_sum_i[i]) begin
-          is_max[i] = 1'b0;
+        if (among[j] && exps[j] > exps[i]) begin
+          is_largest = 1'b0;
         end
       end
-      exp_max |= is_max[i] ? exp_sum_i[i] : '0;
+      largest |= is_largest ? exps[i] : '0;
     end
+    return largest;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NumTerms; i++) begin
+      product[i] = Fp32ProdW'(part_lo_i[i]) + (Fp32ProdW'(part_hi_i[i]) << Fp32SplitW);
+    end
+    exp_max = largest_exp(exp_sum_i, '1);
     for (int i = 0; i < NumTerms; i++) begin
       shift_full[i] = exp_max - exp_sum_i[i];
       lost[i] = nonzero_i[i] &&
           (shift_full[i] > XfExpSumW'(WinW - Fp32ProdW) + XfExpSumW'(zeros_i[i]));
     end
 
-    exp_lost_max = '0;
-    for (int i = 0; i < NumTerms; i++) begin
-      is_lost_max[i] = lost[i];
-      for (int j = 0; j < NumTerms; j++) begin
-        if (lost[j] && exp_sum_i[j] > exp_sum_i[i]) begin
-          is_lost_max[i] = 1'b0;
-        end
-      end
-      exp_lost_max |= is_lost_max[i] ? exp_sum_i[i] : '0;
-    end
+    exp_lost_max = largest_exp(exp_sum_i, lost);
 
     // The second window follows the highest lost product once it lies deep, and otherwise
     // continues the first window downward.
