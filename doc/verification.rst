@@ -692,8 +692,9 @@ can, so the entry follows later edits. There are four kinds:
   functions are called from continuous assignments, the ``krl_ram_1r1w``
   wrapper, the structural ``krl_sfu`` and ``krl_fp_sop``, and the simulation
   models of the register-file macros),
-* constant functions that size carry-save trees and pipelines at elaboration
-  (``max_of``, ``rows_after`` and ``csa_levels``) and never run in simulation,
+* the constant functions of ``krl_fp_sop_sum`` that size its carry-save tree
+  at elaboration (``rows_after`` and ``csa_levels``) and never run in
+  simulation,
 * the padding arm of ``krl_lowest_set``, which only a width that is not a
   power of two can take,
 * the implicit ``else`` of an assertion-only counter in ``krl_warp_lists``,
