@@ -33,31 +33,6 @@ package krl_geom_ref_pkg;
     return fp_to_real(dir[axis]) * $pow(2.0, 127 - exp_max);
   endfunction
 
-  function automatic logic [31:0] dd_to_fp(dd_t x);
-    logic [63:0] bits;
-    logic sign, guard, rest, up;
-    int exponent;
-    logic [23:0] frac;
-    if (x.hi == 0.0) return 32'h0;
-    bits = $realtobits(x.hi);
-    sign = bits[63];
-    exponent = int'(bits[62:52]) - DoubleBias;
-    frac = {1'b0, bits[51:29]};
-    guard = bits[28];
-    rest = |bits[27:0];
-    if (guard && !rest) begin
-      if (x.lo == 0.0) up = frac[0];
-      else up = (x.lo > 0.0) != sign;
-    end else begin
-      up = guard;
-    end
-    frac = frac + 24'(up);
-    if (frac[23]) exponent++;
-    if (exponent > int'(ExpBias)) return {sign, 8'hff, 23'h0};
-    if (exponent < 1 - int'(ExpBias)) return {sign, 31'h0};
-    return {sign, 8'(exponent + ExpBias), frac[22:0]};
-  endfunction
-
   // xf bits to real: the exponent and bias are those of a double
   function automatic real xf_to_real(logic [34:0] f);
     if (f[33:23] == 11'h000) return f[34] ? -0.0 : 0.0;
@@ -94,6 +69,17 @@ package krl_geom_ref_pkg;
     if (exponent >= int'(DoubleBias)) return {sign, 11'h7ff, 23'h0};
     if (exponent <= -int'(DoubleBias)) return {sign, 34'h0};
     return {sign, 11'(exponent + DoubleBias), frac[22:0]};
+  endfunction
+
+  // hi + lo rounded once to FP32, nearest even, flushed below the normal range
+  function automatic logic [31:0] dd_to_fp(dd_t x);
+    logic [34:0] xf;
+    int exponent;
+    xf = dd_to_xf(x);
+    exponent = int'(xf[33:23]) - DoubleBias;
+    if (xf[33:23] == 11'h000 || exponent < 1 - int'(ExpBias)) return {xf[34], 31'h0};
+    if (exponent > int'(ExpBias)) return {xf[34], 8'hff, 23'h0};
+    return {xf[34], 8'(exponent + ExpBias), xf[22:0]};
   endfunction
 
   function automatic logic [34:0] real_to_xf(real x);
