@@ -62,10 +62,10 @@ module krl_major_axis
 
   // Schedule in cycles after the hit is presented
   localparam int unsigned SopLat = 6;
-  localparam int unsigned ImageCycle = WeightCycle;
+  localparam int unsigned OperandCycle = WeightCycle;
+  localparam int unsigned ImageCycle = OperandCycle + 1;
   localparam int unsigned AlignCycle = ImageCycle + SopLat + 1;
-  localparam int unsigned SquareCycle = AlignCycle + 1;
-  localparam int unsigned LengthCycle = SquareCycle + 1;
+  localparam int unsigned LengthCycle = AlignCycle + 1;
   localparam int unsigned RsqrtCycle = LengthCycle + 1;
   localparam int unsigned ScaleCycle = RsqrtCycle + SfuLat;
   localparam int unsigned Stages = ScaleCycle + 1;
@@ -81,7 +81,7 @@ module krl_major_axis
     $error("krl_major_axis ends 16 cycles after its weights");
   end
 
-  localparam int unsigned UvSlot = slot_for(0, ImageCycle + 1);
+  localparam int unsigned UvSlot = slot_for(0, OperandCycle + 1);
   localparam int unsigned FixSlot = slot_for(AlignCycle, ScaleCycle);
 
   typedef logic signed [SignedW-1:0] fix_t;
@@ -102,11 +102,13 @@ module krl_major_axis
     end
   end
 
-  // UV line, and the weights held for the v component
+  // UV line and weights
+  // Every operand of the image sum comes from a register of this module,
+  // because the multipliers of its first stage need the whole cycle. The
+  // weights arrive with phase_i low and are held for the v component.
   fp32_t [UvSlot:0][NumVerts-1:0][NumCoords-1:0] uv_line_q;
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
   xf_t b1_q, b2_q, b1_lo_q, b2_lo_q;
-  xf_t b1, b2, b1_lo, b2_lo;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -122,23 +124,24 @@ module krl_major_axis
     end
   end
 
-  assign uv_q  = uv_line_q[UvSlot];
-  assign b1    = phase_i ? b1_q : b1_i;
-  assign b2    = phase_i ? b2_q : b2_i;
-  assign b1_lo = phase_i ? b1_lo_q : b1_lo_i;
-  assign b2_lo = phase_i ? b2_lo_q : b2_lo_i;
+  assign uv_q = uv_line_q[UvSlot];
 
-  // Image: u on even cycles, v on odd cycles, as u1 B1 + u2 B2 - u0 B1 - u0 B2
-  // with each weight taken as its high and low part
+  // UV operands, u with phase_i low and v with phase_i high
   int unsigned coord;
-  xf_t uv0, uv1, uv2;
-  xf_t image;
-  xf_t image_u_q;
+  xf_t uv0_q, uv1_q, uv2_q;
 
   assign coord = phase_i ? CoordV : CoordU;
-  assign uv0   = xf_from_flushed(uv_q[0][coord]);
-  assign uv1   = xf_from_flushed(uv_q[1][coord]);
-  assign uv2   = xf_from_flushed(uv_q[2][coord]);
+
+  always_ff @(posedge clk_i) begin
+    uv0_q <= xf_from_flushed(uv_q[0][coord]);
+    uv1_q <= xf_from_flushed(uv_q[1][coord]);
+    uv2_q <= xf_from_flushed(uv_q[2][coord]);
+  end
+
+  // Image as u1 B1 + u2 B2 - u0 B1 - u0 B2, with each weight taken as its high
+  // and low part
+  xf_t image;
+  xf_t image_u_q;
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
@@ -146,15 +149,15 @@ module krl_major_axis
       .Latency (SopLat)
   ) u_image (
       .clk_i   (clk_i),
-      .a_i     ({uv1, uv1, uv2, uv2, uv0, uv0, uv0, uv0}),
-      .b_i     ({b1, b1_lo, b2, b2_lo, b1, b1_lo, b2, b2_lo}),
+      .a_i     ({uv1_q, uv1_q, uv2_q, uv2_q, uv0_q, uv0_q, uv0_q, uv0_q}),
+      .b_i     ({b1_q, b1_lo_q, b2_q, b2_lo_q, b1_q, b1_lo_q, b2_q, b2_lo_q}),
       .neg_i   (8'b0000_1111),
       .res_o   (image),
       .res_lo_o()
   );
 
   always_ff @(posedge clk_i) begin
-    if (!phase_i) begin
+    if (phase_i) begin
       image_u_q <= image;
     end
   end
@@ -182,20 +185,21 @@ module krl_major_axis
   end
 
   always_ff @(posedge clk_i) begin
-    if (phase_i) begin
+    if (!phase_i) begin
       fix_q <= {fix_q[FixSlot-1:0], fix_in};
     end
   end
 
   // Squared length. The larger component is at least 2^15, so the sum lies in [2^30, 2^33).
-  logic [SquareW-1:0] square_u_q, square_v_q;
+  logic [SquareW-1:0] square_u, square_v;
   logic [LengthW-1:0] length_q;
   xf_t length_xf;
 
+  assign square_u = SquareW'(fix_q[0].u * fix_q[0].u);
+  assign square_v = SquareW'(fix_q[0].v * fix_q[0].v);
+
   always_ff @(posedge clk_i) begin
-    square_u_q <= SquareW'(fix_q[0].u * fix_q[0].u);
-    square_v_q <= SquareW'(fix_q[0].v * fix_q[0].v);
-    length_q   <= LengthW'(square_u_q) + LengthW'(square_v_q);
+    length_q <= LengthW'(square_u) + LengthW'(square_v);
   end
 
   always_comb begin
