@@ -284,8 +284,10 @@ handshake. Rows 28 and 29 come from the RTL work on the operators.
        (−169.7 ps).
      - medium
      - Operands that screening flushed enter the xf operators through an
-       exponent-only conversion.
-     - Unit synthesis of ``krl_major_axis`` (+2.1 ps).
+       exponent-only conversion. Every operand of the image sum comes from a
+       register of the unit, and the square and add of the length share one
+       stage, so the latency stays the same.
+     - ``make synth SYNTH_TOP=krl_major_axis`` (+282.5 ps).
 
 Texture sampler
 ===============
