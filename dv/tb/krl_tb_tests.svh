@@ -1194,6 +1194,7 @@ typedef struct {
   longint unsigned accept;
   longint unsigned ar;
   longint unsigned rlast;
+  longint unsigned rlast_port;
   longint unsigned dispatch;
   longint unsigned result;
   longint unsigned retire;
@@ -1205,6 +1206,9 @@ bit slot_monitor_on = 0;
 slot_record_t slot_log[$];
 tag_life_t tag_life[Cfg.num_tags];
 tag_life_t life_log[$];
+
+// Tags of the reads outstanding on each attribute ID, oldest first, to stamp their RLAST handshakes
+int unsigned id_tags[2**AttrIdW][$];
 
 function automatic slot_kind_e slot_kind();
   if (hit_req_valid && hit_req_ready) return SlotAccepted;
@@ -1233,9 +1237,12 @@ always @(posedge clk) begin
       tag_life[dut.u_intake.new_tag] = '{default: 0};
       tag_life[dut.u_intake.new_tag].accept = cycle;
     end
+    if (attr_rvalid && attr_rready && attr_rlast && id_tags[attr_rid].size() != 0)
+      tag_life[id_tags[attr_rid].pop_front()].rlast_port = cycle;
     if (attr_arvalid && attr_arready) begin
       tag_life[dut.u_attr_fetch.ar_q.tag].ar = cycle;
       tag_life[dut.u_attr_fetch.ar_q.tag].read_seen = 1;
+      id_tags[attr_arid].push_back(32'(dut.u_attr_fetch.ar_q.tag));
     end
     if (dut.u_intake.attr_done_valid_i) tag_life[dut.u_intake.attr_done_tag_i].rlast = cycle;
     if (dut.u_intake.disp_valid_o) tag_life[dut.u_intake.disp_tag_o].dispatch = cycle;
@@ -1272,6 +1279,10 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
       "result to retire (reorder-buffer wait)",
       "retire to free"
   };
+  longint unsigned worst[6];
+  longint unsigned worst_life = 0;
+  longint unsigned worst_read = 0;
+  real read_total = 0;
   int unsigned lives = 0;
   real life_total = 0;
 
@@ -1287,16 +1298,30 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
   $display("  %-42s %6d  %6.2f%%", names[k], count[k], 100.0 * real'(count[k]) / real'(slots));
   $display("average tag occupancy: %.1f of %0d", occupancy / real'(slots), Cfg.num_tags);
 
-  foreach (segment[k]) segment[k] = 0;
+  foreach (segment[k]) begin
+    segment[k] = 0;
+    worst[k]   = 0;
+  end
   foreach (life_log[i]) begin
     tag_life_t life = life_log[i];
+    longint unsigned span[6];
     if (life.accept < from_cycle || life.accept >= to_cycle || !life.read_seen) continue;
-    segment[0] += real'(life.ar - life.accept);
-    segment[1] += real'(life.rlast - life.ar);
-    segment[2] += real'(life.dispatch - life.rlast);
-    segment[3] += real'(life.result - life.dispatch);
-    segment[4] += real'(life.retire - life.result);
-    segment[5] += real'(life.free - life.retire);
+    span[0] = life.ar - life.accept;
+    span[1] = life.rlast - life.ar;
+    span[2] = life.dispatch - life.rlast;
+    span[3] = life.result - life.dispatch;
+    span[4] = life.retire - life.result;
+    span[5] = life.free - life.retire;
+    foreach (span[k]) begin
+      segment[k] += real'(span[k]);
+      if (span[k] > worst[k]) worst[k] = span[k];
+    end
+    if (life.free - life.accept > worst_life) worst_life = life.free - life.accept;
+
+    // Read latency as *Krump-LOD interface* counts it, from the cycle after acceptance
+    read_total += real'(life.rlast_port - life.accept - 1);
+    if (life.rlast_port - life.accept - 1 > worst_read)
+      worst_read = life.rlast_port - life.accept - 1;
     life_total += real'(life.free - life.accept);
     lives++;
   end
@@ -1304,9 +1329,19 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
     tb_error("throughput: no tag life recorded in the window");
     return;
   end
-  $display("tag life, mean over %0d hits with a read: %.1f cycles from accept to free", lives,
-           life_total / real'(lives));
-  foreach (segment[k]) $display("  %-42s %6.1f", segment_names[k], segment[k] / real'(lives));
+  $display("tag life over %0d hits with a read: mean %.1f, worst %0d cycles from accept to free",
+           lives, life_total / real'(lives), worst_life);
+  $display("  %-42s %6s %6s", "", "mean", "worst");
+  foreach (segment[k])
+  $display("  %-42s %6.1f %6d", segment_names[k], segment[k] / real'(lives), worst[k]);
+  $display("read latency from the cycle after accept to RLAST: mean %.1f, worst %0d cycles",
+           read_total / real'(lives), worst_read);
+
+  // A refused accept leaves at most two tags free and not yet offered, so at least this many are
+  // in use, each accepted within the worst tag life before it.
+  $display(
+      "tags in use at a refused accept over the worst tag life: %0d / %0d = %.4f hits per clock",
+      Cfg.num_tags - 2, worst_life, real'(Cfg.num_tags - 2) / real'(worst_life));
 endfunction
 
 // The burst rate misses 0.5 and is a known failure. A run below the lowest rate that the known
