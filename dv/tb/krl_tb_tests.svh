@@ -1344,16 +1344,19 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
       Cfg.num_tags - 2, worst_life, real'(Cfg.num_tags - 2) / real'(worst_life));
 endfunction
 
-// The burst rate misses 0.5 and is a known failure. A run below the lowest rate that the known
-// issue gives for its build fails with an error of its own, which no known-failure row matches.
-localparam real BurstFloorDefault = 0.479;
-localparam real BurstFloorMinimal = 0.484;
+// The burst rates miss 0.5 and are known failures. A run below the lowest rate that the known
+// issue gives for its test and build fails with an error of its own, which no known-failure row
+// matches.
+localparam real BurstFloorDefault = 0.484;
+localparam real BurstFloorMinimal = 0.490;
+localparam real CollideFloorDefault = 0.434;
+localparam real CollideFloorMinimal = 0.450;
 
 // Sustained hit rate with every read returned as soon as it is due
-task automatic test_throughput(bit burst);
+task automatic test_throughput(bit burst, bit collide = 0);
   int unsigned low, high;
   real rate, floor;
-  bit queries;
+  bit queries, feature_build;
   knobs.hits = 6000;
   knobs.warp_burst = burst;
   knobs.desc_hit_target = knobs.percent("desc_hit_percent", 0.91);
@@ -1368,6 +1371,19 @@ task automatic test_throughput(bit burst);
   end
 
   queue_hits(knobs.hits);
+
+  // The 64 reads of each pair of bursts fall due in one cycle, about 200 cycles after the pair's
+  // first accept, so the R channel needs 128 cycles to deliver them. Every read still takes 74 to
+  // 200 cycles from AR to RLAST when the channel is free.
+  if (collide) begin
+    int unsigned burst_index = 0;
+    foreach (send_queue[i]) begin
+      int unsigned lane = 32'(send_queue[i].req.lane);
+      attr_mem.address_latency[send_queue[i].req.rec_addr] =
+          200 - 64 * (burst_index % 2) - 2 * lane;
+      if (lane == 31) burst_index++;
+    end
+  end
   drain();
   if (queries) begin
     wait_queries();
@@ -1381,7 +1397,9 @@ task automatic test_throughput(bit burst);
            low, high, outstanding_max);
   report_slots(accept_log[low], accept_log[high]);
   if (rate < 0.5) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
-  floor = Cfg.en_aniso || Cfg.en_curvature || Cfg.en_gate ? BurstFloorDefault : BurstFloorMinimal;
+  feature_build = Cfg.en_aniso || Cfg.en_curvature || Cfg.en_gate;
+  if (collide) floor = feature_build ? CollideFloorDefault : CollideFloorMinimal;
+  else floor = feature_build ? BurstFloorDefault : BurstFloorMinimal;
   if (burst && rate < floor)
     tb_error($sformatf("burst rate %.4f under the floor of %.3f for this build", rate, floor));
   if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
@@ -1539,6 +1557,7 @@ task automatic run_test(string name);
     "desc_races": test_desc_races();
     "throughput": test_throughput(0);
     "throughput_burst": test_throughput(1);
+    "throughput_collide": test_throughput(1, 1);
     "cone_mirror": test_cone_mirror();
     "cone_flat": test_cone_flat();
     "aniso_random": test_aniso_random();
