@@ -336,10 +336,11 @@ run as for any other test.
        The rate between the 20% and 80% points of the accepts must reach 0.5
        hits per clock. At most 10% of hits may read a descriptor, and queries
        run only where a line asks for them. Each run prints the even cycles
-       without an accept by cause, the mean tag occupancy and the tag life by
-       stage. ``throughput_burst`` is a known failure and runs on five seeds.
-       Its lines in ``dv/tests.list`` also send the bursts of warps 0 to 31
-       in turn rather than at random (``+burst_in_turn=1``), draw 96% of hits
+       without an accept by cause, the mean tag occupancy, the mean and worst
+       tag life by stage and the read latency (section Throughput).
+       ``throughput_burst`` is a known failure and runs on 29 seeds. Its
+       lines in ``dv/tests.list`` also send the bursts of warps 0 to 31 in
+       turn rather than at random (``+burst_in_turn=1``), draw 96% of hits
        from cached textures (``+desc_hit_percent=96``), make the memory
        finish each read before it returns data of another
        (``+interleave=0``) or add one query per clock on 64 random groups in
@@ -347,6 +348,12 @@ run as for any other test.
        figure of the known issue for the build fails with an error that the
        known-failure pattern does not match, and the pattern matches no rate
        below the lower figure of either build.
+   * - ``throughput_collide``
+     - ``throughput_burst`` with fixed read latencies in place of random
+       ones. Lane j of every even burst reads in 200 − 2j cycles from AR to
+       RLAST and lane j of every odd burst in 136 − 2j, so the 64 reads of a
+       pair of bursts fall due in one cycle. It is a known failure, with a
+       floor per build as for ``throughput_burst``.
    * - ``degen_cancel``
      - Ten hits whose world cross product is exactly zero while its products
        span far more than 2^50: p1 = p2 with p0 2^50 to 2^80 away in
@@ -481,6 +488,166 @@ run as for any other test.
        on every query field, octahedral codes of -32768, extents whose product
        rounds up a binade, descriptor base writes while lookups allocate, more
        missing textures than entries, and attribute reads on all 128 tags.
+
+Throughput
+----------
+
+The throughput tests offer a hit in every even cycle and keep the texture
+unit ready, so the rate is set by the block and the memory alone. Each run
+prints its rate between the 20% and 80% points of the accepts, the even
+cycles without an accept by cause, the mean tag occupancy, the mean and worst
+tag life by stage, and the read latency, counted as *Krump-LOD interface*
+(section Latency) counts it, from the cycle after acceptance to the RLAST
+handshake. It also prints 126 over its worst tag life. At least 126 tags are
+in use at a refused accept (see below), each accepted within the worst tag
+life before it, so this is a rate that the run's own waits guarantee. In
+every run of the table each even cycle without an accept found no free tag,
+and at most 10% of the hits read a descriptor.
+
+.. list-table:: Burst throughput (``make test``, seeds of ``dv/tests.list``)
+   :header-rows: 1
+   :widths: 22 10 7 17 13 13 18
+
+   * - Test
+     - Build
+     - Runs
+     - Hits per clock
+     - Mean read latency
+     - Worst read latency
+     - 126 / worst tag life
+   * - ``throughput_burst``
+     - default
+     - 29
+     - 0.4841 to 0.4940
+     - 156 to 164
+     - 237 to 311
+     - 0.343 to 0.457
+   * - ``throughput_burst``
+     - minimal
+     - 29
+     - 0.4901 to 0.4982
+     - 157 to 166
+     - 247 to 303
+     - 0.370 to 0.457
+   * - ``throughput_collide``
+     - default
+     - 1
+     - 0.4350
+     - 196
+     - 288
+     - 0.377
+   * - ``throughput_collide``
+     - minimal
+     - 1
+     - 0.4505
+     - 196
+     - 286
+     - 0.391
+
+The 29 seeds of ``throughput_burst`` are 1, 9, 15, 88, 96 and 101 to 127
+without 112, 115 and 116. Those three drew misses on more than 10% of their
+lookups, which the test fails as outside the target's conditions.
+
+The memory draws every read's latency from 50 to 200 cycles, but the reads
+do not end within 200 cycles at the port. At one hit every two clocks the
+attribute R channel carries a beat in every cycle, and reads of one ID return
+in order, so a read that falls due behind others waits for them. The reads of
+``throughput_burst`` therefore take 156 to 166 cycles on average, where the
+draw alone gives 126, and the worst read of each run ends 237 to 311 cycles
+after the cycle after acceptance. ``throughput_collide`` builds on this. The
+64 reads of each pair of bursts fall due together and leave over 128 cycles,
+and the rate drops to 0.435 in the default build and 0.450 in the minimal
+build.
+
+The runs say nothing about traffic that the tests do not draw, so we also
+derive a rate that holds for any arrangement of lanes and warps. It rests on
+these assumptions:
+
+* a hit is offered in every even cycle and the texture unit is always ready,
+* an even cycle without an accept finds no free tag, so descriptor lookups
+  never hold the port (the slot counts above check this in every run),
+* every attribute read ends at least 50 and at most 200 cycles after the
+  cycle after acceptance, and every descriptor fill within 200,
+* the dispatcher picks a tag in every pick cycle in which a tag is ready, by
+  the last rule of the pick (*Krump-LOD design*, section Intake and
+  dispatch),
+* the reorder buffer retires a hit in every cycle in which the oldest hit of
+  some warp has its result, as one list can retire every clock.
+
+Beyond these, nothing is assumed about the order of lanes and warps, the
+dispatch classes or which lookups miss or merge.
+
+Take an even cycle e in which a hit is refused. A freed tag is offered within
+two cycles (section Formal proofs), so at least 126 tags are in use at e. We
+look back over the T = R + w + P + W cycles before e, with the terms of the
+table below. If every tag in use at e was accepted in that window, the window
+holds at least 126 accepts. Otherwise some tag x accepted before the window
+is still held at e. Then x and every older hit of its warp were ready by
+e − T + R. Had each of them been dispatched by e − P − W, their results would
+all be written by e − W, and x would have returned its tag by e. So one of
+them stayed ready without a pick for the w cycles in between, and the
+dispatcher took another tag in each of their picks, at least w/2 − 1 of them.
+At most 127 of those tags were ready when the wait began. Each of the others
+became ready during it, which puts its acceptance inside the window. With
+w = 508 the window again holds at least 253 − 127 = 126 accepts. Every window
+of T cycles that ends in a refused cycle therefore holds 126 accepts, and
+stepping back from any cycle window by window, with one accept every two
+cycles between windows, gives a rate of at least 126 / T.
+
+W comes from a count of the same kind. Once x and every older hit of its warp
+have their results, a hit retires in every cycle until x does. Each of those
+is one of the at most 127 other hits in use at that point or a hit accepted
+later. A later hit has its result no sooner than 53 + P cycles after its
+acceptance, and hits are accepted at most one every two clocks, so x retires
+within 201 − P cycles and returns its tag in the cycle after.
+
+.. list-table:: Terms of the throughput bound
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Term
+     - Default build
+     - Minimal build
+     - From
+   * - R, acceptance to ready
+     - 203
+     - 203
+     - A read or fill that ends 200 cycles after the cycle after acceptance,
+       the record reported done in the cycle after RLAST (*Krump-LOD design*,
+       section Attribute fetch), and one more cycle for the wake-up of the
+       tags that wait on a fill
+   * - w, ready without a pick
+     - 508
+     - 508
+     - 2 × (126 + 127 + 1)
+   * - P, dispatch to result
+     - 29
+     - 21
+     - One cycle to the attribute phase, its 25 or 17 cycles and three of
+       cone update (*Krump-LOD design*). Every run above measured exactly
+       this.
+   * - W, result to tag return
+     - 173
+     - 181
+     - 202 − P, from the count above
+   * - T
+     - 913
+     - 913
+     - R + w + P + W
+   * - Rate of at least 126 / T
+     - 0.138
+     - 0.138
+     -
+
+The bound is far below the measured rates because the count lets every other
+tag go first, in the dispatcher and in the reorder buffer. The specification
+gives no tighter wait for a ready tag that is not its warp's head, and the
+wait bound of a fill-class head grows with every fill pick given up, so we
+use neither. The bound needs reads that end within 200 cycles, which the
+testbench memory does not keep to, so its runs do not test it. With the worst
+read of the runs (311 cycles, so R = 314) the same count gives
+126 / 1024 = 0.123, and every run stays well above that and above 126 over
+its own worst tag life.
 
 Unit testbenches
 ================
