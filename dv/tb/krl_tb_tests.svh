@@ -1194,6 +1194,7 @@ typedef struct {
   longint unsigned accept;
   longint unsigned ar;
   longint unsigned rlast;
+  longint unsigned rlast_port;
   longint unsigned dispatch;
   longint unsigned result;
   longint unsigned retire;
@@ -1205,6 +1206,9 @@ bit slot_monitor_on = 0;
 slot_record_t slot_log[$];
 tag_life_t tag_life[Cfg.num_tags];
 tag_life_t life_log[$];
+
+// Tags of the reads outstanding on each attribute ID, oldest first, to stamp their RLAST handshakes
+int unsigned id_tags[2**AttrIdW][$];
 
 function automatic slot_kind_e slot_kind();
   if (hit_req_valid && hit_req_ready) return SlotAccepted;
@@ -1233,9 +1237,12 @@ always @(posedge clk) begin
       tag_life[dut.u_intake.new_tag] = '{default: 0};
       tag_life[dut.u_intake.new_tag].accept = cycle;
     end
+    if (attr_rvalid && attr_rready && attr_rlast && id_tags[attr_rid].size() != 0)
+      tag_life[id_tags[attr_rid].pop_front()].rlast_port = cycle;
     if (attr_arvalid && attr_arready) begin
       tag_life[dut.u_attr_fetch.ar_q.tag].ar = cycle;
       tag_life[dut.u_attr_fetch.ar_q.tag].read_seen = 1;
+      id_tags[attr_arid].push_back(32'(dut.u_attr_fetch.ar_q.tag));
     end
     if (dut.u_intake.attr_done_valid_i) tag_life[dut.u_intake.attr_done_tag_i].rlast = cycle;
     if (dut.u_intake.disp_valid_o) tag_life[dut.u_intake.disp_tag_o].dispatch = cycle;
@@ -1272,6 +1279,10 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
       "result to retire (reorder-buffer wait)",
       "retire to free"
   };
+  longint unsigned worst[6];
+  longint unsigned worst_life = 0;
+  longint unsigned worst_read = 0;
+  real read_total = 0;
   int unsigned lives = 0;
   real life_total = 0;
 
@@ -1287,16 +1298,30 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
   $display("  %-42s %6d  %6.2f%%", names[k], count[k], 100.0 * real'(count[k]) / real'(slots));
   $display("average tag occupancy: %.1f of %0d", occupancy / real'(slots), Cfg.num_tags);
 
-  foreach (segment[k]) segment[k] = 0;
+  foreach (segment[k]) begin
+    segment[k] = 0;
+    worst[k]   = 0;
+  end
   foreach (life_log[i]) begin
     tag_life_t life = life_log[i];
+    longint unsigned span[6];
     if (life.accept < from_cycle || life.accept >= to_cycle || !life.read_seen) continue;
-    segment[0] += real'(life.ar - life.accept);
-    segment[1] += real'(life.rlast - life.ar);
-    segment[2] += real'(life.dispatch - life.rlast);
-    segment[3] += real'(life.result - life.dispatch);
-    segment[4] += real'(life.retire - life.result);
-    segment[5] += real'(life.free - life.retire);
+    span[0] = life.ar - life.accept;
+    span[1] = life.rlast - life.ar;
+    span[2] = life.dispatch - life.rlast;
+    span[3] = life.result - life.dispatch;
+    span[4] = life.retire - life.result;
+    span[5] = life.free - life.retire;
+    foreach (span[k]) begin
+      segment[k] += real'(span[k]);
+      if (span[k] > worst[k]) worst[k] = span[k];
+    end
+    if (life.free - life.accept > worst_life) worst_life = life.free - life.accept;
+
+    // Read latency as *Krump-LOD interface* counts it, from the cycle after acceptance
+    read_total += real'(life.rlast_port - life.accept - 1);
+    if (life.rlast_port - life.accept - 1 > worst_read)
+      worst_read = life.rlast_port - life.accept - 1;
     life_total += real'(life.free - life.accept);
     lives++;
   end
@@ -1304,21 +1329,34 @@ function automatic void report_slots(longint unsigned from_cycle, longint unsign
     tb_error("throughput: no tag life recorded in the window");
     return;
   end
-  $display("tag life, mean over %0d hits with a read: %.1f cycles from accept to free", lives,
-           life_total / real'(lives));
-  foreach (segment[k]) $display("  %-42s %6.1f", segment_names[k], segment[k] / real'(lives));
+  $display("tag life over %0d hits with a read: mean %.1f, worst %0d cycles from accept to free",
+           lives, life_total / real'(lives), worst_life);
+  $display("  %-42s %6s %6s", "", "mean", "worst");
+  foreach (segment[k])
+  $display("  %-42s %6.1f %6d", segment_names[k], segment[k] / real'(lives), worst[k]);
+  $display("read latency from the cycle after accept to RLAST: mean %.1f, worst %0d cycles",
+           read_total / real'(lives), worst_read);
+
+  // A refused accept leaves at most two tags free and not yet offered, so at least this many are
+  // in use, each accepted within the worst tag life before it.
+  $display(
+      "tags in use at a refused accept over the worst tag life: %0d / %0d = %.4f hits per clock",
+      Cfg.num_tags - 2, worst_life, real'(Cfg.num_tags - 2) / real'(worst_life));
 endfunction
 
-// The burst rate misses 0.5 and is a known failure. A run below the lowest rate that the known
-// issue gives for its build fails with an error of its own, which no known-failure row matches.
-localparam real BurstFloorDefault = 0.479;
-localparam real BurstFloorMinimal = 0.484;
+// The burst rates miss 0.5 and are known failures. A run below the lowest rate that the known
+// issue gives for its test and build fails with an error of its own, which no known-failure row
+// matches.
+localparam real BurstFloorDefault = 0.484;
+localparam real BurstFloorMinimal = 0.490;
+localparam real CollideFloorDefault = 0.434;
+localparam real CollideFloorMinimal = 0.450;
 
 // Sustained hit rate with every read returned as soon as it is due
-task automatic test_throughput(bit burst);
+task automatic test_throughput(bit burst, bit collide = 0);
   int unsigned low, high;
   real rate, floor;
-  bit queries;
+  bit queries, feature_build;
   knobs.hits = 6000;
   knobs.warp_burst = burst;
   knobs.desc_hit_target = knobs.percent("desc_hit_percent", 0.91);
@@ -1333,6 +1371,19 @@ task automatic test_throughput(bit burst);
   end
 
   queue_hits(knobs.hits);
+
+  // The 64 reads of each pair of bursts fall due in one cycle, about 200 cycles after the pair's
+  // first accept, so the R channel needs 128 cycles to deliver them. Every read still takes 74 to
+  // 200 cycles from AR to RLAST when the channel is free.
+  if (collide) begin
+    int unsigned burst_index = 0;
+    foreach (send_queue[i]) begin
+      int unsigned lane = 32'(send_queue[i].req.lane);
+      attr_mem.address_latency[send_queue[i].req.rec_addr] =
+          200 - 64 * (burst_index % 2) - 2 * lane;
+      if (lane == 31) burst_index++;
+    end
+  end
   drain();
   if (queries) begin
     wait_queries();
@@ -1346,7 +1397,9 @@ task automatic test_throughput(bit burst);
            low, high, outstanding_max);
   report_slots(accept_log[low], accept_log[high]);
   if (rate < 0.5) tb_error($sformatf("throughput %.4f below one hit every two clocks", rate));
-  floor = Cfg.en_aniso || Cfg.en_curvature || Cfg.en_gate ? BurstFloorDefault : BurstFloorMinimal;
+  feature_build = Cfg.en_aniso || Cfg.en_curvature || Cfg.en_gate;
+  if (collide) floor = feature_build ? CollideFloorDefault : CollideFloorMinimal;
+  else floor = feature_build ? BurstFloorDefault : BurstFloorMinimal;
   if (burst && rate < floor)
     tb_error($sformatf("burst rate %.4f under the floor of %.3f for this build", rate, floor));
   if (real'(desc_mem.reads) > 0.1 * real'(scoreboard.accepted))
@@ -1504,6 +1557,7 @@ task automatic run_test(string name);
     "desc_races": test_desc_races();
     "throughput": test_throughput(0);
     "throughput_burst": test_throughput(1);
+    "throughput_collide": test_throughput(1, 1);
     "cone_mirror": test_cone_mirror();
     "cone_flat": test_cone_flat();
     "aniso_random": test_aniso_random();
