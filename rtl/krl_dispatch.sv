@@ -30,6 +30,7 @@ module krl_dispatch #(
     input  logic [   KeyW-1:0] key_i         [NumTags],
     input  logic               report_valid_i,
     input  logic [   TagW-1:0] report_tag_i,
+    input  logic               report_ready_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o
 );
@@ -40,7 +41,12 @@ module krl_dispatch #(
   logic [NumTags-1:0] fill_heads;
   logic               report_head;
   logic [NumTags-1:0] report_vec;
+  logic [NumTags-1:0] report_onehot;
   logic [NumTags-1:0] seen_q;
+  logic [NumTags-1:0] seen;
+  logic [NumTags-1:0] new_seen;
+  logic [NumTags-1:0] report_seen;
+  logic [NumTags-1:0] disp_vec;
   logic [NumTags-1:0] new_heads;
   logic               first_found;
   logic [   TagW-1:0] first_tag;
@@ -48,8 +54,8 @@ module krl_dispatch #(
   logic [   TagW-1:0] last_tag;
   logic               second_found;
 
-  logic [   TagW-1:0] queue_q             [MaxHeads];
-  logic [   KeyW-1:0] queue_key_q         [MaxHeads];
+  logic [   TagW-1:0] queue_q              [MaxHeads];
+  logic [   KeyW-1:0] queue_key_q          [MaxHeads];
   logic [  SlotW-1:0] read_slot_q;
   logic [  SlotW-1:0] write_slot_q;
   logic [  SlotW-1:0] write_slot_next;
@@ -60,6 +66,8 @@ module krl_dispatch #(
   logic [   TagW-1:0] hold_tag_q;
   logic [   KeyW-1:0] hold_key_q;
   logic [   KeyW-1:0] report_key;
+  logic [   KeyW-1:0] first_key;
+  logic [   KeyW-1:0] last_key;
   logic [   TagW-1:0] front_tag;
   logic [   KeyW-1:0] front_key;
   logic               report_before_hold;
@@ -69,14 +77,20 @@ module krl_dispatch #(
   logic               report_wins;
   logic               front_wins;
   logic               prompt_found;
-  logic [   KeyW-1:0] prompt_key;
-  logic [   KeyW-1:0] prompt_age;
-  logic [        1:0] prompt_count;
+  logic               hold_wins_alone;
+  logic               front_wins_alone;
+  logic               hold_short;
+  logic               report_short;
+  logic               front_short;
+  logic               hold_short_alone;
+  logic               front_short_alone;
+  logic [        1:0] rest_count;
+  logic               no_slack_with_report;
+  logic               no_slack_alone;
   logic               no_slack;
   logic               fill_share;
   logic               fill_idle;
   logic               report_held;
-  logic [NumTags-1:0] hold_vec;
 
   logic               pick_phase;
   logic               pick_hold;
@@ -90,8 +104,7 @@ module krl_dispatch #(
   logic               push_first;
   logic               push_second;
   logic [   TagW-1:0] push_first_tag;
-  logic [NumTags-1:0] push_vec;
-  logic [NumTags-1:0] pick_vec;
+  logic [   KeyW-1:0] push_first_key;
 
   logic [   TagW-1:0] any_ptr_q;
   logic               any_found;
@@ -109,21 +122,31 @@ module krl_dispatch #(
   // Report head
   // The intake names at most one tag a cycle, and only in the cycle after its
   // position report. Outside a pick cycle the tag is left to the new heads.
-  assign report_head = phase_i && report_valid_i && head_i[report_tag_i] && ready_i[report_tag_i]
-      && !fill_i[report_tag_i] && !seen_q[report_tag_i];
+  // The intake also tells whether the tag is ready and outside the fill class,
+  // because a record that arrives in this cycle would otherwise reach the pick
+  // through a 128-way select of the ready vector.
+  assign report_head = phase_i && report_valid_i && report_ready_i && head_i[report_tag_i]
+      && !seen[report_tag_i];
   assign report_key = key_i[report_tag_i];
 
   always_comb begin
-    report_vec = '0;
-    report_vec[report_tag_i] = report_head;
+    report_onehot = '0;
+    report_onehot[report_tag_i] = 1'b1;
+    disp_vec = '0;
+    disp_vec[pick_tag_q] = pick_valid_q;
   end
+
+  assign report_vec = report_head ? report_onehot : '0;
 
   // New ready heads outside the fill class
   // A tag counts as seen once it is queued or picked, and stays seen while it
-  // is ready. A ready tag only stops being ready when it is dispatched.
+  // is ready. A ready tag only stops being ready when it is dispatched. The
+  // picked tag is seen from the pick register until its dispatch, which keeps
+  // the pick itself off the path to seen_q.
+  assign seen       = seen_q | disp_vec;
   assign head_ready = ready_i & head_i;
   assign fill_heads = head_ready & fill_i;
-  assign new_heads  = head_ready & ~fill_i & ~seen_q & ~report_vec;
+  assign new_heads  = head_ready & ~fill_i & ~seen & ~report_vec;
 
   krl_lowest_set #(
       .Width(NumTags)
@@ -176,44 +199,63 @@ module krl_dispatch #(
   assign front_tag           = queue_q[read_slot_q];
   assign front_key           = queue_key_q[read_slot_q];
 
-  assign report_before_hold  = report_head && earlier(report_key, hold_key_q);
+  assign report_before_hold  = earlier(report_key, hold_key_q);
   assign front_before_hold   = !queue_empty && earlier(front_key, hold_key_q);
   assign front_before_report = !queue_empty && earlier(front_key, report_key);
-  assign hold_wins           = hold_valid_q && !report_before_hold && !front_before_hold;
+  assign hold_wins_alone     = hold_valid_q && !front_before_hold;
+  assign front_wins_alone    = !queue_empty && !hold_wins_alone;
+  assign hold_wins           = hold_wins_alone && !(report_head && report_before_hold);
   assign report_wins         = report_head && !hold_wins && !front_before_report;
   assign front_wins          = !queue_empty && !hold_wins && !report_wins;
   assign prompt_found        = hold_valid_q || report_head || !queue_empty;
 
+  // A fill pick delays every candidate by a slot, and the winner delays the
+  // others by one more each, so the oldest candidate needs a spare slot per
+  // candidate. Otherwise the pick stays with the prompt heads. The report head
+  // comes late in the cycle, so the slack is found for both of its cases from
+  // the registered keys and selected by it at the end.
+  function automatic logic short_of_slack(input logic [KeyW-1:0] key, input logic [1:0] candidates);
+    logic [KeyW-1:0] age;
+    age = slot_i - key;
+    return 32'(age) + 32'(candidates) > SlackSlots;
+  endfunction
+
+  assign rest_count = 2'(hold_valid_q) + 2'(!queue_empty);
+  assign hold_short = short_of_slack(hold_key_q, rest_count + 2'd1);
+  assign report_short = short_of_slack(report_key, rest_count + 2'd1);
+  assign front_short = short_of_slack(front_key, rest_count + 2'd1);
+  assign hold_short_alone = short_of_slack(hold_key_q, rest_count);
+  assign front_short_alone = short_of_slack(front_key, rest_count);
+
   always_comb begin
-    prompt_key = front_key;
-    if (hold_wins) begin
-      prompt_key = hold_key_q;
-    end else if (report_wins) begin
-      prompt_key = report_key;
+    no_slack_with_report = report_short;
+    if (hold_valid_q && !report_before_hold && !front_before_hold) begin
+      no_slack_with_report = hold_short;
+    end else if (!queue_empty && front_before_report) begin
+      no_slack_with_report = front_short;
+    end
+    no_slack_alone = front_wins_alone && front_short_alone;
+    if (hold_wins_alone) begin
+      no_slack_alone = hold_short_alone;
     end
   end
 
-  // A fill pick delays every candidate by a slot, and the winner delays the
-  // others by one more each, so the oldest candidate needs a spare slot per
-  // candidate. Otherwise the pick stays with the prompt heads.
-  assign prompt_age   = slot_i - prompt_key;
-  assign prompt_count = 2'(hold_valid_q) + 2'(report_head) + 2'(!queue_empty);
-  assign no_slack     = prompt_found && 32'(prompt_age) + 32'(prompt_count) > SlackSlots;
+  assign no_slack    = report_head ? no_slack_with_report : no_slack_alone;
 
   // Pick on odd cycles, issue on even ones
   // A fill pick counts as a rotating pick, so pick_any covers both pointers.
-  assign pick_phase   = phase_i;
-  assign fill_due     = share_q == ShareW'(FillShare);
-  assign fill_share   = fill_due && !no_slack;
-  assign fill_idle    = !prompt_found && !first_found;
-  assign pick_fill    = pick_phase && fill_found && (fill_share || fill_idle);
-  assign pick_rest    = pick_phase && !pick_fill;
-  assign pick_hold    = pick_rest && hold_wins;
-  assign pick_report  = pick_rest && report_wins;
-  assign pick_queue   = pick_rest && front_wins;
-  assign pick_new     = pick_rest && !prompt_found && first_found;
-  assign pick_any     = pick_fill || (pick_rest && fill_idle && any_found);
-  assign pop          = pick_queue;
+  assign pick_phase  = phase_i;
+  assign fill_due    = share_q == ShareW'(FillShare);
+  assign fill_share  = fill_due && !no_slack;
+  assign fill_idle   = !prompt_found && !first_found;
+  assign pick_fill   = pick_phase && fill_found && (fill_share || fill_idle);
+  assign pick_rest   = pick_phase && !pick_fill;
+  assign pick_hold   = pick_rest && hold_wins;
+  assign pick_report = pick_rest && report_wins;
+  assign pick_queue  = pick_rest && front_wins;
+  assign pick_new    = pick_rest && !prompt_found && first_found;
+  assign pick_any    = pick_fill || (pick_rest && fill_idle && any_found);
+  assign pop         = pick_queue;
 
   always_comb begin
     pick_valid_d = pick_queue || pick_new || pick_any;
@@ -237,11 +279,6 @@ module krl_dispatch #(
   // next cycle with its key.
   assign report_held = report_head && !pick_report && (!hold_valid_q || pick_hold);
 
-  always_comb begin
-    hold_vec = '0;
-    hold_vec[report_tag_i] = report_held;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
@@ -261,28 +298,32 @@ module krl_dispatch #(
   assign push_second    = !pick_new && second_found;
   assign push_first_tag = pick_new ? last_tag : first_tag;
 
+  assign first_key      = key_i[first_tag];
+  assign last_key       = key_i[last_tag];
+  assign push_first_key = pick_new ? last_key : first_key;
+
+  // Tags seen from this cycle on
+  // The new heads that become seen are the first and the last, whether the
+  // first is picked or queued. The report head becomes seen when it is picked
+  // or held.
   always_comb begin
-    push_vec = '0;
-    pick_vec = '0;
-    if (push_first) begin
-      push_vec[push_first_tag] = 1'b1;
-    end
-    if (push_second) begin
-      push_vec[last_tag] = 1'b1;
-    end
-    pick_vec[pick_tag_d] = pick_valid_d;
+    new_seen = '0;
+    new_seen[first_tag] = first_found;
+    new_seen[last_tag] = last_found;
   end
+
+  assign report_seen = (pick_report || report_held) ? report_onehot : '0;
 
   assign write_slot_next = (write_slot_q == LastSlot) ? '0 : write_slot_q + SlotW'(1);
 
   always_ff @(posedge clk_i) begin
     if (push_first) begin
       queue_q[write_slot_q]     <= push_first_tag;
-      queue_key_q[write_slot_q] <= key_i[push_first_tag];
+      queue_key_q[write_slot_q] <= push_first_key;
     end
     if (push_second) begin
       queue_q[write_slot_next]     <= last_tag;
-      queue_key_q[write_slot_next] <= key_i[last_tag];
+      queue_key_q[write_slot_next] <= last_key;
     end
   end
 
@@ -302,7 +343,7 @@ module krl_dispatch #(
         write_slot_q <= write_slot_next;
       end
       count_q <= count_q + CountW'(push_first) + CountW'(push_second) - CountW'(pop);
-      seen_q  <= (seen_q | push_vec | pick_vec | hold_vec) & ready_i;
+      seen_q  <= (seen | new_seen | report_seen) & ready_i;
     end
   end
 
@@ -340,19 +381,44 @@ module krl_dispatch #(
   // Assertions
 `ifndef SYNTHESIS
   logic [NumTags-1:0] head_ready_q;
-  logic [NumTags-1:0] disp_vec;
   logic [NumTags-1:0] disp_vec_q;
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] held_vec;
   logic               fill_deferred;
   logic               fill_deferred_q;
+  logic [   KeyW-1:0] prompt_key;
+  logic [   KeyW-1:0] prompt_age;
+  logic [        1:0] prompt_count;
+  logic [NumTags-1:0] push_vec;
 
   always_comb begin
-    disp_vec = '0;
-    disp_vec[disp_tag_o] = disp_valid_o;
+    push_vec = '0;
+    if (push_first) begin
+      push_vec[push_first_tag] = 1'b1;
+    end
+    if (push_second) begin
+      push_vec[last_tag] = 1'b1;
+    end
     held_vec = '0;
     held_vec[hold_tag_q] = hold_valid_q;
+    prompt_key = front_key;
+    if (hold_wins) begin
+      prompt_key = hold_key_q;
+    end else if (report_wins) begin
+      prompt_key = report_key;
+    end
   end
+
+  // Slack rule as the fill pick needs it, against the selected key
+  assign prompt_age   = slot_i - prompt_key;
+  assign prompt_count = 2'(hold_valid_q) + 2'(report_head) + 2'(!queue_empty);
+
+  no_slack_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    no_slack == (prompt_found && 32'(prompt_age) + 32'(prompt_count) > SlackSlots));
+  report_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    report_valid_i |-> report_ready_i == (ready_i[report_tag_i] && !fill_i[report_tag_i]));
 
   // Queue contents, and heads that newer heads may have overtaken
   always_ff @(posedge clk_i or negedge rst_ni) begin

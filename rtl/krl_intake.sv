@@ -138,10 +138,14 @@ module krl_intake
   logic        [NumTags-1:0] fetch_err_q;
   logic        [NumTags-1:0] desc_err_q;
   logic        [NumTags-1:0] screened_q;
-  logic        [NumTags-1:0] error_vec;
   logic        [NumTags-1:0] fill_released_q;
   logic        [NumTags-1:0] late_class;
+  logic        [NumTags-1:0] late_known;
+  logic        [NumTags-1:0] waiting_record;
+  logic        [NumTags-1:0] ready_known;
   logic        [NumTags-1:0] ready;
+  logic                      record_report;
+  logic                      report_ready;
 
   logic                      report_valid_q;
   logic        [   TagW-1:0] report_tag_q;
@@ -297,8 +301,11 @@ module krl_intake
 
   // Ready rule
   // The record event feeds the pick directly. It is normally the last of the
-  // three, and taking it here saves a cycle from RLAST to dispatch.
-  assign ready = allocated_q & pos_ok_q & (rec_done_q | attr_vec) & desc_done_q & ~dispatched_q;
+  // three, and taking it here saves a cycle from RLAST to dispatch. The event
+  // joins the registered terms last, because it is the latest input.
+  assign waiting_record = allocated_q & pos_ok_q & desc_done_q & ~dispatched_q;
+  assign ready_known = waiting_record & rec_done_q;
+  assign ready = ready_known | (waiting_record & attr_vec);
 
   // Report tag, named to the pick in the cycle after its position report
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,9 +335,16 @@ module krl_intake
   // A hit with an error status has no latency bound to meet, so it waits
   // with the fill class and never holds back a hit that has one. The record
   // event of the pick cycle itself counts, as in the ready rule.
-  assign error_vec = screened_q | fetch_err_q | desc_err_q
-      | (attr_vec & {NumTags{attr_done_err_i}});
-  assign late_class = fill_released_q | error_vec;
+  assign late_known = fill_released_q | screened_q | fetch_err_q | desc_err_q;
+  assign late_class = late_known | (attr_vec & {NumTags{attr_done_err_i}});
+
+  // Report tag ready and outside the fill class
+  // We select the registered terms by the report tag and compare the record
+  // tag with it, instead of selecting from the ready vector, which the record
+  // event reaches late.
+  assign record_report = attr_done_valid_i && attr_done_tag_i == report_tag_q;
+  assign report_ready = !late_known[report_tag_q] && !(record_report && attr_done_err_i)
+      && (ready_known[report_tag_q] || (record_report && waiting_record[report_tag_q]));
 
   // Pick keys
   // The slot count advances after every pick cycle. A tag's key is the slot
@@ -395,6 +409,7 @@ module krl_intake
       .key_i         (key_vec),
       .report_valid_i(report_valid_q),
       .report_tag_i  (report_tag_q),
+      .report_ready_i(report_ready),
       .disp_valid_o  (disp_valid_o),
       .disp_tag_o    (disp_tag_o)
   );

@@ -64,6 +64,7 @@ module krl_dispatch_formal
       .key_i         (key_vec),
       .report_valid_i(report_valid_i),
       .report_tag_i  (report_tag_i),
+      .report_ready_i(ready_i[report_tag_i] && !fill_i[report_tag_i]),
       .disp_valid_o  (disp_valid),
       .disp_tag_o    (disp_tag)
   );
