@@ -2,11 +2,15 @@
 //
 // Every product is formed exactly and aligned under the one with the largest exponent sum in
 // a window of WinW bits, where a product that reaches below the window is floored to its last
-// place. A window sum that could hide an exact zero is replaced by a second window over the
-// lost bits, so an exact zero returns +0 and the sum is rounded once to nearest even unless
-// products also lose bits below that second window. With PowerOfTwoB set, every b must be a
-// power of two and no multiplier is built, and with HasLow set the rounding error is rounded
-// once more and comes out as res_lo_o one cycle after res_o.
+// place. A window sum that could hide an exact zero, or that is too small for its error, is
+// replaced by a second window over the lost bits, so an exact zero returns +0. The sum is
+// rounded to nearest even from its exact value, except where two or more products lose bits
+// just below the window and the first sum is kept, because their floors can pass a rounding
+// midpoint together, and where products also lose bits below the second window. Both stay
+// within the bound in *Krump-LOD design*, section Geometry and the special-function unit.
+// With PowerOfTwoB set, every b must be a power of two and no multiplier is built, and with
+// HasLow set the rounding error is rounded once more and comes out as res_lo_o one cycle
+// after res_o.
 module krl_fp_sop
   import krl_pkg::*;
 #(

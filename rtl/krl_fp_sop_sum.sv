@@ -5,8 +5,9 @@
 // exponent in a window of WinW bits, and a second window sums the same products modulo its
 // width, placed just above the bits that the first one drops. Both are compressed and added
 // side by side, and stage 5 passes the second one to the normalizer when the first cancels to
-// its zero band or to a sum too small for its error. The chosen sum is rounded once, and
-// with HasLow set stages 6 and 7 round the residual a second time.
+// its zero band or to a sum too small for its error. When the lost products lie deep, the
+// first sum holds the kept whole units exactly and the sign of the second one breaks a
+// rounding tie. With HasLow set stages 6 and 7 round the residual a second time.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
@@ -146,20 +147,20 @@ module krl_fp_sop_sum
   // Stage 3: align, negate and compress
   // A negative term is added as its one's complement plus one, or plus nothing
   // when it lost bits below the window. Every term then equals its window value
-  // rounded toward minus infinity, and the sticky bit means slightly more.
+  // rounded toward minus infinity, and the sticky bit means slightly more. A deep
+  // negative term lies wholly below the window and gets its one back, so the first
+  // sum holds exactly the whole units that the products kept.
   // The second window drops the bits above its top, which leaves every sum that
   // fits in it unchanged.
   logic [RowW-1:0] term_row[NumWindows][NumTerms];
   logic [NumTerms-1:0] lost_second;
   logic [CountW-1:0] carry_count[NumWindows], lost_count[NumWindows];
-  logic [CountW-1:0] negative_lost;
 
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
       carry_count[w] = '0;
       lost_count[w]  = '0;
     end
-    negative_lost = '0;
     for (int i = 0; i < NumTerms; i++) begin
       logic        [  WinW-1:0] aligned;
       logic        [ShiftW-1:0] shift;
@@ -171,9 +172,8 @@ module krl_fp_sop_sum
           : ShiftW'(s2_shift_q[i]);
       aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
       term_row[First][i] = s2_sign_q[i] ? ~RowW'(aligned) : RowW'(aligned);
-      carry_count[First] += CountW'(s2_sign_q[i] && !s2_lost_q[i]);
+      carry_count[First] += CountW'(s2_sign_q[i] && (!s2_lost_q[i] || s2_deep_q));
       lost_count[First] += CountW'(s2_lost_q[i]);
-      negative_lost += CountW'(s2_sign_q[i] && s2_lost_q[i]);
 
       // Product bit 0 lands at place - (Fp32ProdW - 1) of the second window.
       place = krl_fp_exp_t'(WinW - 1) - s2_offset_q - krl_fp_exp_t'(s2_shift_q[i]);
@@ -193,7 +193,6 @@ module krl_fp_sop_sum
   logic [RowW-1:0] s3_row_a_q[NumWindows], s3_row_b_q[NumWindows];
   logic [NumWindows-1:0] s3_sticky_q;
   logic [CountW-1:0] s3_lost_count_q[NumWindows];
-  logic [CountW-1:0] s3_negative_lost_q;
   logic [XfExpSumW-1:0] s3_exp_max_q;
   logic s3_deep_q;
   krl_fp_exp_t s3_offset_q;
@@ -246,7 +245,6 @@ module krl_fp_sop_sum
 
   always_ff @(posedge clk_i) begin
     s3_sticky_q <= {|lost_second, |s2_lost_q};
-    s3_negative_lost_q <= negative_lost;
     s3_exp_max_q <= s2_exp_max_q;
     s3_deep_q <= s2_deep_q;
     s3_offset_q <= s2_offset_q;
@@ -254,8 +252,9 @@ module krl_fp_sop_sum
 
   // Stage 4: carry-propagate adds and magnitudes
   // A negative sum with a sticky bit has a magnitude just below its negation, so
-  // the one's complement is taken instead of the two's complement. The first window
-  // uses only the low SumW bits of its rows.
+  // the one's complement is taken instead of the two's complement. A deep first sum
+  // is exact and takes the two's complement. The first window uses only the low SumW
+  // bits of its rows.
   logic [RowW-1:0] sum_pos[NumWindows];
   logic [AbsRowW-1:0] mag_pos[NumWindows], mag_floor[NumWindows], mag_neg[NumWindows];
   logic [NumWindows-1:0] negative;
@@ -277,7 +276,6 @@ module krl_fp_sop_sum
   logic [AbsRowW-1:0] s4_mag_q[NumWindows];
   logic [NumWindows-1:0] s4_sign_q, s4_sticky_q;
   logic [CountW-1:0] s4_zero_span_q[NumWindows];
-  logic [CountW-1:0] s4_negative_lost_q;
   logic [XfExpSumW-1:0] s4_exp_max_q;
   logic s4_deep_q;
   krl_fp_exp_t s4_offset_q;
@@ -286,7 +284,7 @@ module krl_fp_sop_sum
     for (int w = 0; w < NumWindows; w++) begin
       if (!negative[w]) begin
         s4_mag_q[w] <= mag_pos[w];
-      end else if (s3_sticky_q[w]) begin
+      end else if (s3_sticky_q[w] && (w == Second || !s3_deep_q)) begin
         s4_mag_q[w] <= mag_floor[w];
       end else begin
         s4_mag_q[w] <= mag_neg[w];
@@ -295,7 +293,6 @@ module krl_fp_sop_sum
     end
     s4_sign_q <= negative;
     s4_sticky_q <= s3_sticky_q;
-    s4_negative_lost_q <= s3_negative_lost_q;
     s4_exp_max_q <= s3_exp_max_q;
     s4_deep_q <= s3_deep_q;
     s4_offset_q <= s3_offset_q;
@@ -307,8 +304,10 @@ module krl_fp_sop_sum
   // hide an exact zero, and every such sum is in the zero band. A magnitude of 0 already
   // covers the sums 0 and -1. Outside the band a first sum below 2^SmallW units is still
   // too close to its error of up to NumTerms units, so a shallow second window takes over.
+  // A deep first sum is exact, and the second window takes it below 2^XfMantW units, where
+  // it is the result itself.
   logic [NumWindows-1:0] near_zero, in_band;
-  logic shallow, cancel;
+  logic shallow, deep_small, cancel;
 
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
@@ -317,7 +316,8 @@ module krl_fp_sop_sum
       in_band[w] = s4_mag_q[w] == '0 || near_zero[w];
     end
     shallow = !s4_deep_q && s4_mag_q[First][AbsRowW-1:SmallW] == '0;
-    cancel  = s4_sticky_q[First] && (in_band[First] || shallow);
+    deep_small = s4_deep_q && s4_mag_q[First][AbsRowW-1:XfMantW] == '0;
+    cancel = s4_sticky_q[First] && (in_band[First] || shallow || deep_small);
   end
 
   // The window is chosen before the normalizer, so that both share it. A second sum that
@@ -360,31 +360,33 @@ module krl_fp_sop_sum
     end
   end
 
-  // A deep second window holds only the lost bits, and the whole units that the products
-  // kept in the first window add up to the first sum plus one for each negative lost product.
-  // When those units are not zero they are the result, because the lost bits stay below a
-  // quarter of their ulp, and the second window's sum becomes the low part.
-  logic [CountW:0] whole, whole_mag;
-  logic [CountW-1:0] whole_top;
-  logic use_whole;
+  // A deep second window holds only the lost bits, and the first sum holds the whole units.
+  // A nonzero first sum below 2^XfMantW units is the result, because the lost bits stay below
+  // a quarter of its ulp, and the second window's sum becomes the low part. A larger one is
+  // rounded instead, and the sign of the second sum tells on which side of it the exact value
+  // lies.
+  logic [XfMantW-1:0] whole_mag;
+  logic [$clog2(XfMantW+1)-1:0] whole_zeros;
+  logic use_whole, lost_above, lost_below;
+
+  krl_fp_lzc #(
+      .Width(XfMantW)
+  ) u_whole_lzc (
+      .in_i   (whole_mag),
+      .count_o(whole_zeros)
+  );
 
   always_comb begin
-    whole = (CountW + 1)'(s4_negative_lost_q)
-          + (s4_sign_q[First] ? ~s4_mag_q[First][CountW:0] : s4_mag_q[First][CountW:0]);
-    whole_mag = whole[CountW] ? -whole : whole;
-    whole_top = '0;
-    for (int b = 0; b < int'(CountW); b++) begin
-      if (whole_mag[b]) begin
-        whole_top = CountW'(b);
-      end
-    end
-    use_whole = cancel && s4_deep_q && whole != '0;
+    whole_mag  = s4_mag_q[First][XfMantW-1:0];
+    use_whole  = deep_small && whole_mag != '0;
+    lost_above = s4_deep_q && !in_band[Second] && s4_sign_q[Second] == s4_sign_q[First];
+    lost_below = s4_deep_q && !in_band[Second] && s4_sign_q[Second] != s4_sign_q[First];
   end
 
   logic [AbsW-1:0] s5_norm_q;
   krl_fp_exp_t s5_exp_q, s5_whole_exp_q;
-  logic s5_sign_q, s5_sticky_q, s5_zero_q;
-  logic [CountW-1:0] s5_whole_mant_q;
+  logic s5_sign_q, s5_sticky_q, s5_below_q, s5_zero_q;
+  logic [XfMantW-1:0] s5_whole_mant_q;
   logic s5_whole_q, s5_whole_sign_q;
 
   always_ff @(posedge clk_i) begin
@@ -393,33 +395,37 @@ module krl_fp_sop_sum
     if (cancel) begin
       s5_sign_q   <= s4_sign_q[Second];
       s5_sticky_q <= second_sticky;
+      s5_below_q  <= 1'b0;
       s5_zero_q   <= in_band[Second] && !use_whole;
     end else begin
       s5_sign_q   <= s4_sign_q[First];
-      s5_sticky_q <= s4_sticky_q[First];
+      s5_sticky_q <= (s4_sticky_q[First] && !s4_deep_q) || lost_above;
+      s5_below_q  <= lost_below;
       s5_zero_q   <= in_band[First];
     end
     s5_whole_q <= use_whole;
-    s5_whole_sign_q <= whole[CountW];
-    s5_whole_mant_q <= whole_mag[CountW-1:0] << (CountW'(CountW - 1) - whole_top);
-    s5_whole_exp_q <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(whole_top)
+    s5_whole_sign_q <= s4_sign_q[First];
+    s5_whole_mant_q <= whole_mag << whole_zeros;
+    s5_whole_exp_q <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(XfMantW - 1)
+                    - krl_fp_exp_t'(whole_zeros)
                     - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
                     + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
   end
 
   // Stage 6: round and pack
+  // A value just below an exact midpoint is passed on as a sticky bit without its guard.
   logic [XfMantW-1:0] mant;
-  logic guard, sticky;
+  logic guard, sticky, rest;
   xf_t rounded, result;
 
   always_comb begin
     mant = s5_norm_q[AbsW-1-:XfMantW];
-    guard = s5_norm_q[AbsW-1-XfMantW];
-    sticky = (|s5_norm_q[AbsW-2-XfMantW:0]) || s5_sticky_q;
+    rest = |s5_norm_q[AbsW-2-XfMantW:0];
+    guard = s5_norm_q[AbsW-1-XfMantW] && (rest || !s5_below_q);
+    sticky = rest || s5_sticky_q || s5_below_q;
     rounded = xf_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
     if (s5_whole_q) begin
-      result = xf_round_pack(s5_whole_sign_q, s5_whole_exp_q,
-                             {s5_whole_mant_q, (XfMantW - CountW)'(0)}, 1'b0, 1'b0);
+      result = xf_round_pack(s5_whole_sign_q, s5_whole_exp_q, s5_whole_mant_q, 1'b0, 1'b0);
     end else if (s5_zero_q) begin
       result = '0;
     end else begin

@@ -32,6 +32,7 @@ package krl_fp_sop_model_pkg;
     int unit_log2;
     bit second;
     bit whole;
+    bit deep;
     int lost_second;
     int unit_second_log2;
     xf_bits_t res;
@@ -77,9 +78,11 @@ package krl_fp_sop_model_pkg;
   endfunction
 
   // Round a magnitude counted in units of 2^unit_log2 (at the model scale) to xf, nearest
-  // even. Sticky means the true magnitude lies strictly inside the next unit. A magnitude
-  // that needs fewer than 24 bits is kept as it is, so a sticky unit is then dropped.
-  function automatic rounded_t round_units(bit sign, exact_t magnitude, bit sticky, int unit_log2);
+  // even. Sticky means the true magnitude lies strictly inside the next unit, and below means
+  // that it lies a little under the given magnitude. A magnitude that needs fewer than 24 bits
+  // is kept as it is, so a sticky unit is then dropped.
+  function automatic rounded_t round_units(bit sign, exact_t magnitude, bit sticky, int unit_log2,
+                                           bit below = 1'b0);
     /* verilator no_inline_task */
     rounded_t r;
     int length, exponent;
@@ -97,7 +100,7 @@ package krl_fp_sop_model_pkg;
       mant  = magnitude >> (length - MantW);
       guard = magnitude[length-MantW-1];
       rest  = magnitude & ((exact_t'(1) << (length - MantW - 1)) - 1);
-      up    = guard && (rest != 0 || sticky || mant[0]);
+      up    = guard && (rest != 0 || (!below && (sticky || mant[0])));
       mant += exact_t'(up);
       if (mant[MantW]) begin
         mant = mant >> 1;
@@ -170,6 +173,7 @@ package krl_fp_sop_model_pkg;
     m.exact = '0;
     m.second = 1'b0;
     m.whole = 1'b0;
+    m.deep = 1'b0;
     m.lost_second = 0;
     m.unit_second_log2 = 0;
     exp_max = -1;
@@ -205,6 +209,7 @@ package krl_fp_sop_model_pkg;
     end
 
     fraction = m.lost > 0;
+    if (fraction && deep_loss(m, a, b, win_w)) return second_window(m, a, b, neg, win_w);
     if (in_zero_band(m.window_sum, m.lost)) begin
       if (fraction) return second_window(m, a, b, neg, win_w);
       m.res = '0;
@@ -273,14 +278,15 @@ package krl_fp_sop_model_pkg;
   // place more than c + 26 places below that last place, c places above that top place.
   // In the first case its sum is the exact sum floored product by product to its last
   // place. In the second it holds only what the products lost in the first window, and the
-  // whole units that they kept are the result when they are not zero, with the lost part as
-  // the low part.
+  // whole units that they kept are the result when they are not zero and below 2^24, with the
+  // lost part as the low part. More whole units are rounded, with the sign of the lost part
+  // deciding a tie, and a lost part in its own zero band counts as zero.
   function automatic sop_model_t second_window(sop_model_t m, xf_bits_t a[], xf_bits_t b[],
                                                bit neg[], int unsigned win_w);
     /* verilator no_inline_task */
     exact_t p, unit_mask, second_sum, whole, lost_part, coarse, magnitude;
     int count_w, exp_lost_max, top, deep_gap, sum_w;
-    bit deep, fraction;
+    bit deep, fraction, above, below;
     rounded_t rounded, whole_rounded;
 
     m.second = 1'b1;
@@ -335,6 +341,23 @@ package krl_fp_sop_model_pkg;
     end
 
     // Whole units above a deep second window
+    if (deep && magnitude_of(whole) >= (exact_t'(1) <<< MantW)) begin
+      m.second = 1'b0;
+      m.deep = 1'b1;
+      above = !in_zero_band(second_sum, m.lost_second) && (second_sum < 0) == (whole < 0);
+      below = !in_zero_band(second_sum, m.lost_second) && (second_sum < 0) != (whole < 0);
+      if (below) begin
+        rounded  = round_units(whole < 0, magnitude_of(whole), 1'b0, m.unit_log2, 1'b1);
+        m.res    = rounded.value;
+        m.res_lo = low_part(m.res, rounded, whole, 1'b0, m.unit_log2);
+      end else begin
+        if (above && whole < 0) whole -= 1;
+        rounded  = round_window(whole, above, m.unit_log2);
+        m.res    = rounded.value;
+        m.res_lo = low_part(m.res, rounded, whole, above, m.unit_log2);
+      end
+      return m;
+    end
     if (deep && whole != 0) begin
       m.whole = 1'b1;
       whole_rounded = round_units(whole < 0, magnitude_of(whole), 1'b0, m.unit_log2);
