@@ -24,6 +24,15 @@ module tb_krl_fp_sop;
   localparam logic [2:0][31:0] PowerVertex1 = {32'h0, 32'h67800000, 32'h67800000};
   localparam logic [2:0][31:0] PowerVertex2 = {32'h0, 32'h68000000, 32'h68000000};
 
+  // Thin triangles (2^-100, 2^-46, 0), (2^45, 2^45, 0), (2^46, 2^46, 0) and the same with
+  // 2^-45, whose c_z leaves a deep first sum of a few units outside the zero band
+  localparam logic [2:0][31:0] ThinVertex0[2] = '{
+      {32'h0, 32'h28800000, 32'h0d800000},
+      {32'h0, 32'h29000000, 32'h0d800000}
+  };
+  localparam logic [2:0][31:0] ThinVertex1 = {32'h0, 32'h56000000, 32'h56000000};
+  localparam logic [2:0][31:0] ThinVertex2 = {32'h0, 32'h56800000, 32'h56800000};
+
   // UV triples (u0, v0, u1, v1, u2, v2 from index 0) whose A_uv leaves a first sum of a few
   // units to well below 2^27 units, outside the zero band
   localparam int NumAreas = 10;
@@ -240,13 +249,15 @@ module tb_krl_fp_sop;
   // 18 the ends of the exponent range, 19 to 27 the cross products of the two triangles
   // that cancel in the window, and from 28 on lost products at many depths under L - L,
   // without and with whole units kept in the window, sums in the zero band of the second
-  // window, and after them the UV areas. A list that does not fit the set comes back with
-  // kind -1.
+  // window, and after them the UV areas, c_z of the thin triangles and two lost products
+  // that pass a rounding midpoint together. A list that does not fit the set comes back
+  // with kind -1.
   localparam int NumDepths = 14;
   localparam int Depths[NumDepths] = '{1, 2, 20, 28, 29, 30, 31, 32, 40, 60, 100, 200, 500, 1500};
   localparam int DepthBase = 28;
   localparam int AreaBase = DepthBase + 2 * NumDepths + 3;
-  localparam int unsigned NumDirected = AreaBase + NumAreas;
+  localparam int ThinBase = AreaBase + NumAreas;
+  localparam int unsigned NumDirected = ThinBase + 3;
 
   // A product of about 2^exponent with the given fraction, split over a and b
   function automatic vector_t set_product(vector_t v, int i, bit sign, int exponent,
@@ -277,6 +288,26 @@ module tb_krl_fp_sop;
         v = triangle_case(v, PowerVertex0, PowerVertex1, PowerVertex2, index == 27 ? 0 : 2,
                           index == 26);
       end
+      v.kind = 100 + index;
+      return v;
+    end
+    if (index >= ThinBase + 2) begin
+      if (terms < 6) return v;
+      v.a[0]   = make_fp(1'b0, 30, 23'h40_0000);
+      v.b[0]   = make_fp(1'b0, 30, 23'h20_0000);
+      v.a[1]   = v.a[0];
+      v.b[1]   = v.b[0];
+      v.neg[1] = 1'b1;
+      v.a[2]   = make_fp(1'b0, -6, 23'h0);
+      v.a[3]   = make_fp(1'b0, -31, 23'h70_0000);
+      v.a[4]   = make_fp(1'b0, -35, 23'h40_0000);
+      v.a[5]   = v.a[4];
+      v.kind   = 100 + index;
+      return v;
+    end
+    if (index >= ThinBase) begin
+      if (terms < 8) return v;
+      v = triangle_case(v, ThinVertex0[index-ThinBase], ThinVertex1, ThinVertex2, 2, 1'b0);
       v.kind = 100 + index;
       return v;
     end
@@ -437,12 +468,57 @@ module tb_krl_fp_sop;
     return v;
   endfunction
 
+  // A pair L - L that fixes the window, whole units kept in it, with an exact rounding tie
+  // now and then, and one to three products 2^100 to 2^400 below its last place, the first
+  // of them negative
+  function automatic vector_t deep_vector(int terms, int unsigned win_w);
+    /* verilator no_inline_task */
+    vector_t v;
+    int unit, top, lost;
+    logic [22:0] frac;
+    v = empty_vector(terms);
+    v.kind = 13;
+    unit = 62 - int'(win_w);
+    frac = 23'($urandom);
+    v = set_product(v, 0, 1'b0, 60, frac);
+    v = set_product(v, 1, 1'b1, 60, frac);
+
+    // Whole units
+    top = $urandom_range(0, 3) == 0 ? $urandom_range(0, 23) : $urandom_range(24, 44);
+    frac = 23'($urandom);
+    if (top < 23) frac &= ~23'((1 << (23 - top)) - 1);
+    v = set_product(v, 2, 1'($urandom), unit + top, frac);
+    if (top >= 24) begin
+      frac = $urandom_range(0, 1) == 1 ? 23'h0 : 23'($urandom);
+      if (top < 47) frac &= ~23'((1 << (47 - top)) - 1);
+      v = set_product(v, 3, 1'($urandom), unit + top - 24, frac);
+    end
+
+    // Lost products, an exact pair now and then
+    lost = $urandom_range(1, terms - 4 < 3 ? terms - 4 : 3);
+    for (int i = 4; i < 4 + lost; i++) begin
+      v = set_product(v, i, i == 4 ? 1'b1 : 1'($urandom), unit - int'($urandom_range(100, 400)),
+                      23'($urandom));
+    end
+    if (lost >= 2 && $urandom_range(0, 3) == 0) begin
+      v.a[5]   = v.a[4];
+      v.b[5]   = v.b[4];
+      v.neg[5] = 1'b1;
+    end
+    return v;
+  endfunction
+
   // Operand lists
   function automatic vector_t gen_vector(int terms, int unsigned win_w, bit power_b);
     /* verilator no_inline_task */
     vector_t v;
     int base_a, base_b, spread, half, used, i, target;
     exact_t sum, rest;
+    if (terms >= 5 && $urandom_range(0, 15) == 0) begin
+      v = deep_vector(terms, win_w);
+      v.model = sop_model(v.a, v.b, v.neg, win_w);
+      return v;
+    end
     v.a = new[terms];
     v.b = new[terms];
     v.neg = new[terms];
@@ -623,6 +699,7 @@ module tb_krl_fp_sop;
   int zero_bands[NumSets];
   int second_results[NumSets];
   int whole_results[NumSets];
+  int deep_results[NumSets];
 
   // Both ends of the exponent range, over all sets
   localparam int EndBinades = 16;
@@ -641,6 +718,7 @@ module tb_krl_fp_sop;
     lost_counts[set][m.lost>2?3 : m.lost]++;
     if (m.second) second_results[set]++;
     if (m.whole) whole_results[set]++;
+    if (m.deep) deep_results[set]++;
     if (exp_of(m.res) >= ExpTop - EndBinades && exp_of(m.res) < ExpTop) top_results++;
     if (exp_of(m.res) > 0 && exp_of(m.res) <= EndBinades) bottom_results++;
     if (exp_of(m.res) == ExpTop) saturated++;
@@ -695,6 +773,24 @@ module tb_krl_fp_sop;
       fail($sformatf("set %0d: whole units, got %h, exact sum rounds to %h", set, got, m.exact_res
            ));
     end
+    // Independent of the model's rounding
+    if ((m.whole || m.deep) && m.lost_second == 0 && got !== exact_rne(m.exact)) begin
+      fail($sformatf(
+           "set %0d kind %0d: deep lost products, got %h, exact sum rounds to %h a%s b%s",
+           set,
+           v.kind,
+           got,
+           exact_rne(
+               m.exact
+           ),
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
+           ));
+    end
     if (m.lost > 0 && !within_bound(got, m)) begin
       fail($sformatf(
            "set %0d kind %0d: %h is %0d lost units or more from the exact sum, neg %p a%s b%s",
@@ -712,6 +808,42 @@ module tb_krl_fp_sop;
            ));
     end
   endtask
+
+  // Round to nearest even of a value at the model scale, written apart from the model
+  function automatic xf_bits_t exact_rne(exact_t x);
+    /* verilator no_inline_task */
+    exact_t magnitude, mant, rest, half;
+    int length, exponent;
+    bit sign;
+    if (x == 0) return '0;
+    sign = x < 0;
+    magnitude = sign ? -x : x;
+    length = bit_length(magnitude);
+    if (length > 24) begin
+      mant = magnitude >>> (length - 24);
+      rest = magnitude - (mant <<< (length - 24));
+      half = exact_t'(1) <<< (length - 25);
+      if (rest > half || (rest == half && mant[0])) mant += 1;
+      if (mant == (exact_t'(1) <<< 24)) begin
+        mant = mant >>> 1;
+        length++;
+      end
+    end else begin
+      mant = magnitude <<< (24 - length);
+    end
+    exponent = length - 1 - ScaleLog2 + int'(Bias);
+    if (exponent >= ExpTop) return {sign, ExpW'(ExpTop), FracW'(0)};
+    if (exponent <= 0) return {sign, (XfW - 1)'(0)};
+    return {sign, ExpW'(exponent), mant[FracW-1:0]};
+  endfunction
+
+  function automatic exact_t value_of(xf_bits_t x);
+    /* verilator no_inline_task */
+    exact_t value;
+    if (exp_of(x) == 0) return '0;
+    value = exact_t'({1'b1, x[FracW-1:0]}) <<< (exp_of(x) - int'(Bias) - int'(FracW) + ScaleLog2);
+    return x[XfW-1] ? -value : value;
+  endfunction
 
   // A result with lost products lies less than k window units plus half its ulp from the
   // exact sum, and a zero one less than k units (one when k is 1) unless it was flushed. An
@@ -738,6 +870,7 @@ module tb_krl_fp_sop;
 
   task automatic check_low(int set, vector_t v, xf_bits_t got);
     sop_model_t m;
+    xf_bits_t   residual;
     m = v.model;
     if (!SetHasLow[set]) begin
       if (got !== '0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
@@ -763,6 +896,13 @@ module tb_krl_fp_sop;
     if ((m.lost == 0 || (m.second && m.lost_second == 0)) && got !== m.exact_lo) begin
       fail($sformatf(
            "set %0d: no lost bits, low %h, exact residual rounds to %h", set, got, m.exact_lo));
+    end
+    if (m.whole && m.lost_second == 0 && exp_of(m.res) != 0 && exp_of(m.res) != ExpTop) begin
+      residual = exact_rne(m.exact - value_of(m.res));
+      if (got !== residual) begin
+        fail($sformatf(
+             "set %0d: whole units, low %h, exact residual rounds to %h", set, got, residual));
+      end
     end
   endtask
 
@@ -821,7 +961,7 @@ module tb_krl_fp_sop;
   end
 
   initial begin
-    int total_second = 0, total_whole = 0;
+    int total_second = 0, total_whole = 0, total_deep = 0;
     $urandom(11);
     void'($value$plusargs("max_shown=%d", max_shown));
     wait (cycle == NumCycles + 10);
@@ -832,13 +972,17 @@ module tb_krl_fp_sop;
              lost_counts[s][2], lost_counts[s][3]);
       $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
                exact_zeros[s], lost_zeros[s], zero_bands[s]);
-      $display("         second-window results %0d (%0d of them whole units)", second_results[s],
-               whole_results[s]);
+      $display("         second-window results %0d (%0d of them whole units), deep rounded %0d",
+               second_results[s], whole_results[s], deep_results[s]);
       total_second += second_results[s];
       total_whole += whole_results[s];
+      total_deep += deep_results[s];
     end
-    $display("second-window results %0d, %0d of them whole units", total_second, total_whole);
-    if (total_second == 0 || total_whole == 0) fail("no second-window or whole-unit results");
+    $display("second-window results %0d, %0d of them whole units, deep first sums rounded %0d",
+             total_second, total_whole, total_deep);
+    if (total_second == 0 || total_whole == 0 || total_deep == 0) begin
+      fail("no second-window, whole-unit or deep rounded results");
+    end
     $display("range ends: %0d results in the top %0d binades and %0d in the bottom ones,",
              top_results, EndBinades, bottom_results);
     $display("  %0d saturated, %0d exact sums below the range, largest product above 2^1023",
