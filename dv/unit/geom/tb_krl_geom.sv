@@ -475,6 +475,7 @@ module tb_krl_geom;
     logic [TagW-1:0] tag;
     longint unsigned cycle;
     bit thin;
+    bit deep_thin;
   } pos_item_t;
 
   pos_item_t pos_queue[$], pos_ok_queue[$];
@@ -488,6 +489,7 @@ module tb_krl_geom;
   real worst_cc_exact = 0.0, worst_cd_exact = 0.0;
   real worst_log_w = 0.0, worst_log_cc = 0.0, worst_log_cd = 0.0, worst_log_dd = 0.0;
   real thin_cz = 0.0, thin_cz_err = -1.0;
+  int deep_thin_checked = 0;
 
   function automatic logic [31:0] fp_of(real x);
     return real_to_fp(x);
@@ -497,12 +499,14 @@ module tb_krl_geom;
     return (real'($urandom_range(0, 2000000)) / 1000000.0) - 1.0;
   endfunction
 
-  function automatic krl_pos_in_t gen_pos(output bit thin);
+  function automatic krl_pos_in_t gen_pos(output bit thin, output bit deep_thin);
     krl_pos_in_t in;
     real scale, offset, stretch, along;
     real origin[3], v1[3], v2[3], dir_scale;
-    int area_exp, aspect_exp;
-    thin = ($urandom_range(0, 199) == 0);
+    int area_exp, aspect_exp, pick;
+    pick = $urandom_range(0, 199);
+    thin = pick == 0;
+    deep_thin = pick == 1;
     area_exp = $urandom_range(0, 50) - 30;
     aspect_exp = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 24) : 0;
     scale = $pow(2.0, real'(area_exp) / 2.0);
@@ -536,6 +540,14 @@ module tb_krl_geom;
       in.pos[0] = {32'h0, 32'h0, fp_of(-3.0 * ($pow(2.0, -26)))};
       in.pos[1] = {32'h0, fp_of(1.0), fp_of(1.0)};
       in.pos[2] = {32'h0, fp_of(0.5 + $pow(2.0, -23)), fp_of(0.5)};
+      in.dir = {fp_of(1.0), 32'h0, 32'h0};
+    end
+    // c_z = 2^-1 - 2^-55 is left in whole units of a window whose lost products lie about
+    // 2^100 below it.
+    if (deep_thin) begin
+      in.pos[0] = {32'h0, fp_of($pow(2.0, -46)), fp_of($pow(2.0, -100))};
+      in.pos[1] = {32'h0, fp_of($pow(2.0, 45)), fp_of($pow(2.0, 45))};
+      in.pos[2] = {32'h0, fp_of($pow(2.0, 46)), fp_of($pow(2.0, 46))};
       in.dir = {fp_of(1.0), 32'h0, 32'h0};
     end
     // The intake scales the direction before the position phase.
@@ -587,6 +599,13 @@ module tb_krl_geom;
     if (item.thin) begin
       thin_cz = xf_to_real(c_got[2]);
       thin_cz_err = xf_ulp_error(c_got[2], c[2]);
+    end
+    if (item.deep_thin) begin
+      if (!same_xf(c_got[2], dd_to_xf(c[2]))) begin
+        fail($sformatf(
+             "deep thin triangle c_z %h, exact value rounds to %h", c_got[2], dd_to_xf(c[2])));
+      end
+      deep_thin_checked++;
     end
 
     // Dot products against the exact values and against the exact sums of the rounded c
@@ -706,7 +725,7 @@ module tb_krl_geom;
       end
       pos_valid <= 1'b0;
       if (drive_en && phase_q && $urandom_range(0, 3) != 0) begin
-        item.in = gen_pos(item.thin);
+        item.in = gen_pos(item.thin, item.deep_thin);
         item.tag = TagW'($urandom);
         item.cycle = cycle + 1;
         pos_valid <= 1'b1;
@@ -804,6 +823,11 @@ module tb_krl_geom;
                                                                   23'($urandom)};
       2: in.record.uv[2] = in.record.uv[0];
       3: in.record.uv[2] = in.record.uv[1];
+      4: begin
+        in.record.uv[0] = {fp_of($pow(2.0, -46)), fp_of($pow(2.0, -100))};
+        in.record.uv[1] = {fp_of($pow(2.0, 45)), fp_of($pow(2.0, 45))};
+        in.record.uv[2] = {fp_of($pow(2.0, 46)), fp_of($pow(2.0, 46))};
+      end
       default: ;
     endcase
     in.desc.width_m1  = 16'($urandom);
@@ -942,6 +966,8 @@ module tb_krl_geom;
     $display("  c worst %.4f ulp, %0d components not nearest", worst_cross, cross_not_nearest);
     $display("  thin triangle c_z = %e (x 2^26 = %f), %.4f ulp from exact", thin_cz,
              thin_cz * ($pow(2.0, 26)), thin_cz_err);
+    $display("  deep thin triangle c_z compared with its nearest value in %0d hits",
+             deep_thin_checked);
     $display("  c.c worst %.4f ulp (from rounded c), %.4f ulp (from exact c)", worst_cc,
              worst_cc_exact);
     $display("  c.d worst %.4f ulp (from rounded c), %.4f ulp (from exact c, |n.d| >= 2^-10)",
@@ -958,6 +984,7 @@ module tb_krl_geom;
       fail("results missing at the end");
     end
     if (thin_cz_err < 0.0 || thin_cz_err > 1.0) fail("thin triangle not checked or off");
+    if (deep_thin_checked == 0) fail("deep thin triangle not checked");
     if (resets_done != 1) fail("reset under traffic not run");
     if (td_checked == 0 || pos_checked == 0 || attr_checked == 0) fail("nothing checked");
     if (sop_checked[3] == 0 || sop_checked[4] == 0 || sop_checked[5] == 0) begin
