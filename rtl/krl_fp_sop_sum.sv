@@ -149,7 +149,7 @@ module krl_fp_sop_sum
   // when it lost bits below the window. Every term then equals its window value
   // rounded toward minus infinity, and the sticky bit means slightly more. A deep
   // negative term lies wholly below the window and gets its one back, so the first
-  // sum holds exactly the whole units that the products kept.
+  // sum holds exactly the whole units that the products kept and has no sticky bit.
   // The second window drops the bits above its top, which leaves every sum that
   // fits in it unchanged.
   logic [RowW-1:0] term_row[NumWindows][NumTerms];
@@ -244,7 +244,7 @@ module krl_fp_sop_sum
   end
 
   always_ff @(posedge clk_i) begin
-    s3_sticky_q <= {|lost_second, |s2_lost_q};
+    s3_sticky_q <= {|lost_second, |s2_lost_q && !s2_deep_q};
     s3_exp_max_q <= s2_exp_max_q;
     s3_deep_q <= s2_deep_q;
     s3_offset_q <= s2_offset_q;
@@ -252,9 +252,8 @@ module krl_fp_sop_sum
 
   // Stage 4: carry-propagate adds and magnitudes
   // A negative sum with a sticky bit has a magnitude just below its negation, so
-  // the one's complement is taken instead of the two's complement. A deep first sum
-  // is exact and takes the two's complement. The first window uses only the low SumW
-  // bits of its rows.
+  // the one's complement is taken instead of the two's complement. The first window
+  // uses only the low SumW bits of its rows.
   logic [RowW-1:0] sum_pos[NumWindows];
   logic [AbsRowW-1:0] mag_pos[NumWindows], mag_floor[NumWindows], mag_neg[NumWindows];
   logic [NumWindows-1:0] negative;
@@ -284,7 +283,7 @@ module krl_fp_sop_sum
     for (int w = 0; w < NumWindows; w++) begin
       if (!negative[w]) begin
         s4_mag_q[w] <= mag_pos[w];
-      end else if (s3_sticky_q[w] && (w == Second || !s3_deep_q)) begin
+      end else if (s3_sticky_q[w]) begin
         s4_mag_q[w] <= mag_floor[w];
       end else begin
         s4_mag_q[w] <= mag_neg[w];
@@ -317,7 +316,7 @@ module krl_fp_sop_sum
     end
     shallow = !s4_deep_q && s4_mag_q[First][AbsRowW-1:SmallW] == '0;
     deep_small = s4_deep_q && s4_mag_q[First][AbsRowW-1:XfMantW] == '0;
-    cancel = s4_sticky_q[First] && (in_band[First] || shallow || deep_small);
+    cancel = (s4_sticky_q[First] || s4_deep_q) && (in_band[First] || shallow || deep_small);
   end
 
   // The window is chosen before the normalizer, so that both share it. A second sum that
@@ -399,7 +398,7 @@ module krl_fp_sop_sum
       s5_zero_q   <= in_band[Second] && !use_whole;
     end else begin
       s5_sign_q   <= s4_sign_q[First];
-      s5_sticky_q <= (s4_sticky_q[First] && !s4_deep_q) || lost_above;
+      s5_sticky_q <= s4_sticky_q[First] || lost_above;
       s5_below_q  <= lost_below;
       s5_zero_q   <= in_band[First];
     end
