@@ -428,6 +428,12 @@ follow from k and S:
        second window that is not deep
      - the second window's result
      - the second window's low part
+   * - k ≥ 1, a deep second window and 0 < \|W\| < 2^24·u
+     - W, exact
+     - S2 rounded once to nearest even
+   * - k ≥ 1, a deep second window and \|W\| ≥ 2^24·u
+     - W rounded to nearest even, with the sign of S2 breaking a tie
+     - W − ``res_o`` rounded once to nearest even
    * - any other k ≥ 1
      - S + u/2 rounded to nearest even, but kept in whole units of u below
        2^24·u (S for S ≥ 0, S + u for S < 0)
@@ -442,10 +448,13 @@ bits has the top of its 48-bit field at most c + 26 places below u. The
 window then continues the first one downward, and its sum S2 is E floored
 product by product to u2. When that product lies deeper, the reference is the
 top of its field, and the window holds only what the products lost in the
-first window. The whole units that they kept add up to W = S + m·u, where m
-counts the negative products that lost bits. A nonzero W is the result,
-exact, with the second window's sum as its low part, because the lost bits
-stay below a quarter of its ulp. With W = 0, S2 is E floored to u2.
+first window. In this deep case stage 3 gives every negative product that
+lost bits its carry back, so S is exactly the whole units W that the products
+kept. A nonzero W below 2^24·u is the result, exact, with S2 as its low part,
+because the lost bits stay below a quarter of its ulp. A larger W is rounded
+with the sign of S2 as a signed sticky bit, which tells on which side of W the
+exact sum lies, so ``res_o`` is E rounded once unless products lose bits
+below u2. With W = 0, S2 is E floored to u2.
 With k2 products losing bits below u2, S2 gives the results by the first
 table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
 in its own zero band returns +0 on both outputs. The shared normalizer is as
@@ -472,8 +481,14 @@ parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
 * Outside the zero band ``res_o`` is within k·u plus half its own ulp of E
   and never zero. With a second window that is not deep this holds only for
   \|S\| ≥ 2^(24 + c)·u, which keeps k·u within 2^-24 of \|E\|, and smaller
-  sums follow the zero band's rule. A deep second window outside the zero band
-  leaves the bound as it is.
+  sums follow the zero band's rule. With a deep second window ``res_o`` is
+  correctly rounded unless products lose bits below u2.
+* Two or more products that lose bits just below the first window can
+  together pass a rounding midpoint, so ``res_o`` is then one ulp off the
+  correct rounding, inside the bound above. For example the products
+  1.5·2^30 × 1.25·2^30, −1.5·2^30 × 1.25·2^30, 2^-6, 1.875·2^-31 and twice
+  1.5·2^-35 give 0x1fc800000 in a 96-bit window, where E rounds to
+  0x1fc800001.
 
 Flooring makes a product and its exact negative sum to −u, so the cross
 product of two equal high and low edges, whose eight products cancel in four
