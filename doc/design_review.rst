@@ -192,7 +192,9 @@ groups read at fixed attribute cycles, so that a hit with a short attribute
 read meets the latency target, and one internal float with an 11-bit exponent
 for the whole hit path, so that no intermediate of a screened hit leaves its
 range. Cycles below are counted from the accept cycle A, and R is the RLAST
-handshake. Rows 28 and 29 come from the RTL work on the operators.
+handshake. Rows 28 and 29 come from the RTL work on the operators, rows 30 to
+33 from a reading of the operators' RTL, and row 34 from the synthesis of the
+whole block.
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +290,52 @@ handshake. Rows 28 and 29 come from the RTL work on the operators.
        register of the unit, and the square and add of the length share one
        stage, so the latency stays the same.
      - ``make synth SYNTH_TOP=krl_major_axis`` (+282.5 ps).
+   * - 30
+     - p0 = (2^-100, 2^-46, 0), p1 = (2^45, 2^45, 0), p2 = (2^46, 2^46, 0):
+       two negative products of c_z lie wholly below the window, the first
+       sum is 2 units where the kept whole units are 4, and it lies outside
+       the zero band, so c_z came out 0.25 instead of 0.5 with status OK.
+     - high
+     - In a deep case every negative lost product gets its carry back, so
+       the first sum holds the whole units exactly, and a large one is
+       rounded with the second sum's sign as a signed sticky bit.
+     - The operator testbench (exact nearest-even check of deep sums,
+       random deep vectors), the geometry testbench (the triangle as a hit
+       and as UVs).
+   * - 31
+     - Two or more products that lose bits just below the window can pass
+       a rounding midpoint together, and ``res_o`` is one ulp off.
+     - low
+     - None. The result stays within the operator's stated bound, which the
+       design states with the example.
+     - The operator testbench (a directed vector, against the bit model).
+   * - 32
+     - ``krl_fp_mul`` returns −0 for +0 × −1, where a one-term sum gives
+       +0, and ``krl_fp_two_diff`` returns −0 for −0 − (−0).
+     - low
+     - None. A zero operand adds nothing to any later sum, and no output
+       or status reads the sign of these zeros.
+     - Not covered by a test.
+   * - 33
+     - The range assertion ``xf_range_a`` of ``krl_fp_sop`` and
+       ``krl_fp_mul`` sits in the cover bind modules, not at the end of the
+       operators.
+     - low
+     - None yet. The binds are compiled into every simulation of the
+       operators.
+     - Every simulation with the binds.
+   * - 34
+     - The earliest-deadline pick lay on the path from the attribute done
+       tag through the ready vector, the keys and the pick into the seen
+       flags (−17.4 ps in ``make synth`` of the whole block, −24.2 ps with
+       the intake alone).
+     - medium
+     - The intake passes the report head's readiness from registered bits,
+       the slack rule is found for both report cases from registered keys,
+       and the picked tag is marked seen from the pick register. The pick is
+       the same cycle for cycle.
+     - ``make synth SYNTH_TOP=krl_intake`` (+233.0 ps), formal/dispatch,
+       the intake unit test.
 
 Texture sampler
 ===============

@@ -732,7 +732,17 @@ Unit testbenches
        testbench (``tb_krl_fp_sop``) checks ``res_o`` and ``res_lo_o`` of
        sixteen parameter sets of ``krl_fp_sop`` bit for bit against a model on
        4,160-bit integers, with exact zeros, correct rounding and the bound for
-       products that lose bits checked from the exact sum.
+       products that lose bits checked from the exact sum. Because the model
+       follows the operator's windows, a separate nearest-even rounding of the
+       exact sum checks every deep sum that loses nothing below its second
+       window. One random vector in 16 of the sets of five or more terms is
+       such a sum (a cancelling pair, whole units up to 2^44 with exact ties,
+       and one to three lost products 2^100 to 2^400 below, the first
+       negative), and three directed vectors hold two thin-triangle c_z sums
+       and two lost products that pass a midpoint together. The first
+       testbench has the thin triangle (2^-100, 2^-46, 0), (2^45, 2^45, 0),
+       (2^46, 2^46, 0) in one hit of 200 and one UV record of 50, whose c_z
+       must be the nearest xf of the double-double value.
    * - ``sfu``
      - log2, reciprocal and reciprocal square root against float64 within 2^-20
        (absolute for log2, relative for the others), over every mantissa of a
