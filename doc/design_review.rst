@@ -321,9 +321,9 @@ whole block.
        ``krl_fp_mul`` sits in the cover bind modules, not at the end of the
        operators.
      - low
-     - None yet. The binds are compiled into every simulation of the
-       operators.
-     - Every simulation with the binds.
+     - None. The binds are compiled into the top-level testbench and the
+       geometry unit testbench, but not into the operator testbench.
+     - The top-level tests and the geometry unit test.
    * - 34
      - The earliest-deadline pick lay on the path from the attribute done
        tag through the ready vector, the keys and the pick into the seen
