@@ -518,31 +518,31 @@ and at most 10% of the hits read a descriptor.
    * - ``throughput_burst``
      - default
      - 29
-     - 0.4841 to 0.4940
-     - 156 to 164
-     - 237 to 311
-     - 0.343 to 0.457
+     - 0.4791 to 0.4949
+     - 157 to 163
+     - 241 to 330
+     - 0.346 to 0.444
    * - ``throughput_burst``
      - minimal
      - 29
-     - 0.4901 to 0.4982
-     - 157 to 166
-     - 247 to 303
-     - 0.370 to 0.457
+     - 0.4845 to 0.4974
+     - 158 to 166
+     - 243 to 312
+     - 0.361 to 0.460
    * - ``throughput_collide``
      - default
      - 1
-     - 0.4350
-     - 196
-     - 288
-     - 0.377
+     - 0.4338
+     - 195
+     - 295
+     - 0.370
    * - ``throughput_collide``
      - minimal
      - 1
-     - 0.4505
+     - 0.4511
      - 196
-     - 286
-     - 0.391
+     - 292
+     - 0.380
 
 The 29 seeds of ``throughput_burst`` are 1, 9, 15, 88, 96 and 101 to 127
 without 112, 115 and 116. Those three drew misses on more than 10% of their
@@ -552,11 +552,11 @@ The memory draws every read's latency from 50 to 200 cycles, but the reads
 do not end within 200 cycles at the port. At one hit every two clocks the
 attribute R channel carries a beat in every cycle, and reads of one ID return
 in order, so a read that falls due behind others waits for them. The reads of
-``throughput_burst`` therefore take 156 to 166 cycles on average, where the
-draw alone gives 126, and the worst read of each run ends 237 to 311 cycles
+``throughput_burst`` therefore take 157 to 166 cycles on average, where the
+draw alone gives 126, and the worst read of each run ends 241 to 330 cycles
 after the cycle after acceptance. ``throughput_collide`` builds on this. The
 64 reads of each pair of bursts fall due together and leave over 128 cycles,
-and the rate drops to 0.435 in the default build and 0.450 in the minimal
+and the rate drops to 0.434 in the default build and 0.451 in the minimal
 build.
 
 The runs say nothing about traffic that the tests do not draw, so we also
@@ -645,8 +645,8 @@ gives no tighter wait for a ready tag that is not its warp's head, and the
 wait bound of a fill-class head grows with every fill pick given up, so we
 use neither. The bound needs reads that end within 200 cycles, which the
 testbench memory does not keep to, so its runs do not test it. With the worst
-read of the runs (311 cycles, so R = 314) the same count gives
-126 / 1024 = 0.123, and every run stays well above that and above 126 over
+read of the runs (330 cycles, so R = 333) the same count gives
+126 / 1043 = 0.121, and every run stays well above that and above 126 over
 its own worst tag life.
 
 Unit testbenches

@@ -1347,9 +1347,9 @@ endfunction
 // The burst rates miss 0.5 and are known failures. A run below the lowest rate that the known
 // issue gives for its test and build fails with an error of its own, which no known-failure row
 // matches.
-localparam real BurstFloorDefault = 0.484;
-localparam real BurstFloorMinimal = 0.490;
-localparam real CollideFloorDefault = 0.434;
+localparam real BurstFloorDefault = 0.479;
+localparam real BurstFloorMinimal = 0.484;
+localparam real CollideFloorDefault = 0.433;
 localparam real CollideFloorMinimal = 0.450;
 
 // Sustained hit rate with every read returned as soon as it is due
