@@ -882,9 +882,10 @@ Results
 
 The figures come from ``make coverage`` over the part of ``make test`` that it
 reads, which is every unit testbench and every top-level test of the default
-and minimal builds, all instrumented. After the exclusions, 100% of 1,006 lines
-and 99.3% of 974 branches were covered, every file has 100% of its lines, and
-all 135 cover points were hit. Five files are below 100% of their branches.
+and minimal builds, all instrumented. After the exclusions, 100% of 1,079 lines
+and 99.5% of 1,034 branches of Krump-LOD were covered, every file has 100% of
+its lines, and all 131 cover points were hit. Three files are below 100% of
+their branches.
 
 .. table:: Files below 100% of branches (``make coverage``)
 
@@ -893,23 +894,18 @@ all 135 cover points were hit. Five files are below 100% of their branches.
    ===========================  ========  ========  =========
    ``rtl/krl_oct_decode.sv``    12        91.7%     1
    ``rtl/krl_major_axis.sv``    29        93.1%     2
-   ``rtl/krl_curvature.sv``     40        95.0%     2
-   ``rtl/krl_dispatch.sv``      52        98.1%     1
-   ``rtl/krl_geom_pos.sv``      59        98.3%     1
+   ``rtl/krl_curvature.sv``     46        95.7%     2
    ===========================  ========  ========  =========
 
-Six of the seven open arms are in the triangle geometry: the zero input of
-``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``, the
-underflow arm of ``rescale`` in ``krl_geom_pos``, both clamps of ``to_axis``
-in ``krl_major_axis``, and the -32768 arm of ``magnitude`` in
-``krl_oct_decode``. Each is an ``if`` whose body is an early ``return``, and
-Verilator does not count such an arm. The calls did take them, because each
-function body ran more often than its ``else`` arm (4,763,736 calls of
-``magnitude`` against 4,763,728 ``else`` arms, the eight others being the
--32768 codes of the ``cover`` test). We leave them in the figures rather than
-exclude reachable lines. The seventh is the saturating arm of the head-wait
-counter in ``krl_dispatch``, which only runs if the wait bound that its
-assertion checks is exceeded.
+All five open arms are in the triangle geometry: the zero input of
+``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``,
+both clamps of ``to_axis`` in ``krl_major_axis``, and the -32768 arm of
+``magnitude`` in ``krl_oct_decode``. Each is an ``if`` whose body is an early
+``return``, and Verilator does not count such an arm. The calls did take
+them, because each function body ran more often than its ``else`` arm
+(4,763,736 calls of ``magnitude`` against 4,763,728 ``else`` arms, the eight
+others being the -32768 codes of the ``cover`` test, in an earlier run). We
+leave them in the figures rather than exclude reachable lines.
 
 ``make coverage`` also lists the cover points that no top-level test hits.
 The only one is the rounding carry of ``krl_fp_mul_cover`` (``carry_c``),
