@@ -64,14 +64,16 @@ Each field is held to a bound around the model's value:
   of the exact axis. In builds without the anisotropic footprint it must be
   zero.
 
-The model takes the exact axis from double-double arithmetic (about 106 bits).
-Where the float64 evaluation agrees with it to 2^-12, the double-double error
-is smaller still by about 2^-53, so it stands for the exact value. Where the
-two disagree by more, only the length is checked. The world and UV cross
-products are formed from the expansion p0 × p1 + p1 × p2 + p2 × p0, whose
-products are exact in float64 and are summed without rounding until the end,
-so an exactly zero cross product comes out as zero and a large one is rounded
-once.
+The model works on exact values wherever the interface rounds once. Every
+FP32 input is an integer multiple of 2^-149, so the edges, the world and UV
+cross products, c·c, c·d, d·d and the image of the major axis
+(du1·B1 + du2·B2, dv1·B1 + dv2·B2) are formed as integers of up to 1,536 bits
+and rounded only at the end, to float64 for the λ formula and to 24 bits for
+the tests of zero area. An exactly zero cross product therefore comes out as
+zero, and one whose partial products cancel at several levels keeps its
+value. The exact axis is the exact image normalized in float64, good to about
+2^-52. Where the float64 evaluation differs from it by more than 2^-12, only
+the length is checked.
 
 The float64 values behind a prediction (the bounds of ``γ_out``, the axis and
 whether λ must match exactly) stay with the hit that was predicted and are

@@ -194,10 +194,15 @@ class krl_ref_model;
   endfunction
 
   // FP32 values are multiples of 2^-149 below 2^128, so a difference takes 279 bits, and a
-  // product of two differences, or a sum of two such products, fits in 640 bits.
+  // product of two differences, or a sum of two such products, fits in 640 bits. c·c takes
+  // 1,122 bits and the image du1·B1 + du2·B2 of the major axis about 1,400, so those are summed
+  // in 1,536 bits. A multiply at that width costs twelve at 640 bits, so a product is taken at
+  // 640 bits whenever its factors fit once their common powers of two are shifted out.
   localparam int WideW = 640;
+  localparam int HugeW = 1536;
   localparam int UnitExponent = -149;
   typedef logic signed [WideW-1:0] wide_t;
+  typedef logic signed [HugeW-1:0] huge_t;
 
   // FP32 value as an integer count of 2^-149, denormals flushed
   static function automatic wide_t wide_of(logic [31:0] bits);
@@ -211,6 +216,29 @@ class krl_ref_model;
 
   // value·2^unit rounded once to the given number of significant bits, nearest even, with no
   // exponent limit. rest gets what rounding dropped, in the same unit.
+  static function automatic real huge_round(huge_t value, int unit, int precision,
+                                            output huge_t rest);
+    logic [HugeW-1:0] size, kept, dropped, half;
+    int top, shift;
+    bit negative;
+    rest = '0;
+    if (value == 0) return 0.0;
+    negative = value < 0;
+    size = negative ? -value : value;
+    top = huge_exponent(value, 0);
+    shift = top >= precision ? top - precision + 1 : 0;
+    kept = size >> shift;
+    if (shift > 0) begin
+      dropped = size - (kept << shift);
+      half = '0;
+      half[shift-1] = 1'b1;
+      if (dropped > half || (dropped == half && kept[0])) kept++;
+    end
+    rest = value - (negative ? -(kept << shift) : (kept << shift));
+    return (negative ? -1.0 : 1.0) * real'(longint'(kept[53:0])) * pow2(shift + unit);
+  endfunction
+
+  // The same at 640 bits, for the many values that fit, because it runs several times faster
   static function automatic real wide_round(wide_t value, int unit, int precision,
                                             output wide_t rest);
     logic [WideW-1:0] size, kept, dropped, half;
@@ -234,13 +262,29 @@ class krl_ref_model;
   endfunction
 
   // Exponent of the leading bit of a non-zero value
+  static function automatic int huge_exponent(huge_t value, int unit);
+    logic [HugeW-1:0] size;
+    int top;
+    size = value < 0 ? -value : value;
+    top  = HugeW - 1;
+    while (top >= 64 && size[top-:64] == 0) top -= 64;
+    while (top > 0 && !size[top]) top--;
+    return top + unit;
+  endfunction
+
   static function automatic int wide_exponent(wide_t value, int unit);
     logic [WideW-1:0] size;
     int top;
     size = value < 0 ? -value : value;
     top  = WideW - 1;
+    while (top >= 64 && size[top-:64] == 0) top -= 64;
     while (top > 0 && !size[top]) top--;
     return top + unit;
+  endfunction
+
+  static function automatic real huge_to_real(huge_t value, int unit);
+    huge_t rest;
+    return huge_round(value, unit, 53, rest);
   endfunction
 
   static function automatic real wide_to_real(wide_t value, int unit);
@@ -248,29 +292,105 @@ class krl_ref_model;
     return wide_round(value, unit, 53, rest);
   endfunction
 
-  // Exact cross product of the edges, kept to 106 bits as high and low float64 parts
-  static function automatic void exact_cross(krl_hit_req_t req, output dd_t c[3]);
-    wide_t edge1[3], edge2[3], exact, rest;
+  // Trailing zero bits of a non-zero value
+  static function automatic int huge_trailing(huge_t value);
+    int low;
+    low = 0;
+    while (low + 64 < HugeW && value[low+:64] == 0) low += 64;
+    while (low + 1 < HugeW && !value[low]) low++;
+    return low;
+  endfunction
+
+  // Exact product, at 640 bits where the factors fit once their trailing zeros are shifted out
+  static function automatic huge_t huge_product(huge_t a, huge_t b);
+    int a_low, b_low;
+    huge_t a_part, b_part;
+    if (a == 0 || b == 0) return '0;
+    a_low  = huge_trailing(a);
+    b_low  = huge_trailing(b);
+    a_part = a >>> a_low;
+    b_part = b >>> b_low;
+    if (huge_exponent(a_part, 0) + huge_exponent(b_part, 0) + 3 < WideW)
+      return huge_t'(wide_t'(a_part) * wide_t'(b_part)) <<< (a_low + b_low);
+    return (a_part * b_part) <<< (a_low + b_low);
+  endfunction
+
+  static function automatic void wide_edges(krl_hit_req_t req, output wide_t edge1[3],
+                                            output wide_t edge2[3]);
     for (int axis = 0; axis < 3; axis++) begin
       edge1[axis] = wide_of(req.pos[1][axis]) - wide_of(req.pos[0][axis]);
       edge2[axis] = wide_of(req.pos[2][axis]) - wide_of(req.pos[0][axis]);
     end
+  endfunction
+
+  // Exact cross product of the edges, in units of 2^-298
+  static function automatic void wide_cross(krl_hit_req_t req, output wide_t c[3]);
+    wide_t edge1[3], edge2[3];
+    wide_edges(req, edge1, edge2);
     for (int axis = 0; axis < 3; axis++) begin
       int next = (axis + 1) % 3, last = (axis + 2) % 3;
-      exact = edge1[next] * edge2[last] - edge1[last] * edge2[next];
-      c[axis].hi = wide_round(exact, 2 * UnitExponent, 53, rest);
+      c[axis] = edge1[next] * edge2[last] - edge1[last] * edge2[next];
+    end
+  endfunction
+
+  // Exact cross product of the edges, kept to 106 bits as high and low float64 parts
+  static function automatic void exact_cross(krl_hit_req_t req, output dd_t c[3]);
+    wide_t exact[3], rest;
+    wide_cross(req, exact);
+    for (int axis = 0; axis < 3; axis++) begin
+      c[axis].hi = wide_round(exact[axis], 2 * UnitExponent, 53, rest);
       c[axis].lo = wide_to_real(rest, 2 * UnitExponent);
     end
   endfunction
 
-  // Exact du1·dv2 - du2·dv1, rounded once
-  static function automatic real exact_area_uv(logic [31:0] rec_words[16]);
+  // Exact du1·dv2 - du2·dv1, in units of 2^-298
+  static function automatic wide_t wide_area_uv(logic [31:0] rec_words[16]);
     wide_t du1, dv1, du2, dv2;
     du1 = wide_of(rec_words[2]) - wide_of(rec_words[0]);
     dv1 = wide_of(rec_words[3]) - wide_of(rec_words[1]);
     du2 = wide_of(rec_words[4]) - wide_of(rec_words[0]);
     dv2 = wide_of(rec_words[5]) - wide_of(rec_words[1]);
-    return wide_to_real(du1 * dv2 - du2 * dv1, 2 * UnitExponent);
+    return du1 * dv2 - du2 * dv1;
+  endfunction
+
+  static function automatic real exact_area_uv(logic [31:0] rec_words[16]);
+    return wide_to_real(wide_area_uv(rec_words), 2 * UnitExponent);
+  endfunction
+
+  // An exact value whose rounding to 24 bits lies below 2^-126, as an area that counts as zero
+  static function automatic bit below_fp32_normal(huge_t value, int unit);
+    huge_t rest;
+    return magnitude(huge_round(value, unit, 24, rest)) < pow2(-126);
+  endfunction
+
+  // The axis image (du1·B1 + du2·B2, dv1·B1 + dv2·B2), exact in units of 2^-745, with d as the
+  // block scales it
+  static function automatic void huge_axis_image(krl_hit_req_t req, logic [31:0] rec_words[16],
+                                                 output huge_t image[2]);
+    wide_t edge1[3], edge2[3], d[3], de1, de2, e11, e22, e12;
+    huge_t b1, b2, du1, dv1, du2, dv2;
+    wide_edges(req, edge1, edge2);
+    for (int axis = 0; axis < 3; axis++) d[axis] = wide_of(req.dir[axis]);
+    de1 = '0;
+    de2 = '0;
+    e11 = '0;
+    e22 = '0;
+    e12 = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      de1 += d[axis] * edge1[axis];
+      de2 += d[axis] * edge2[axis];
+      e11 += edge1[axis] * edge1[axis];
+      e22 += edge2[axis] * edge2[axis];
+      e12 += edge1[axis] * edge2[axis];
+    end
+    b1 = huge_product(huge_t'(de1), huge_t'(e22)) - huge_product(huge_t'(de2), huge_t'(e12));
+    b2 = huge_product(huge_t'(de2), huge_t'(e11)) - huge_product(huge_t'(de1), huge_t'(e12));
+    du1 = huge_t'(wide_of(rec_words[2])) - huge_t'(wide_of(rec_words[0]));
+    dv1 = huge_t'(wide_of(rec_words[3])) - huge_t'(wide_of(rec_words[1]));
+    du2 = huge_t'(wide_of(rec_words[4])) - huge_t'(wide_of(rec_words[0]));
+    dv2 = huge_t'(wide_of(rec_words[5])) - huge_t'(wide_of(rec_words[1]));
+    image[0] = huge_product(du1, b1) + huge_product(du2, b2);
+    image[1] = huge_product(dv1, b1) + huge_product(dv2, b2);
   endfunction
 
   // The difference is split into a high part of 24 bits and the exact rest. A rest below 2^-126
@@ -283,7 +403,7 @@ class krl_ref_model;
     return low != 0.0 && magnitude(low) < pow2(-126);
   endfunction
 
-  // Double-double arithmetic for the major axis, whose inputs can be badly conditioned
+  // Double-double arithmetic, for the projection of d onto the plane
   static function automatic dd_t dd_of(real value);
     dd_t result;
     result.hi = value;
@@ -455,7 +575,9 @@ class krl_ref_model;
     real w, gamma, t, w_hit, w_hit_error;
     real d[3], e1[3], e2[3], c[3], uv[6], w_hit_rounded, w_hit_flushed;
     dd_t face[3];
-    real cc, cd, dd, area_uv, width_height;
+    wide_t face_exact[3], dir_exact[3], dd_exact, area_exact, area_rest;
+    huge_t cc_exact, cd_exact;
+    real cc, cd, dd, area_uv, area_rounded, width_height;
     real nd, nd_raw, x, x_minor, n_dot_d;
     bit in_range_geometry;
     int low_code, minor_code;
@@ -536,10 +658,21 @@ class krl_ref_model;
     end
     exact_cross(req, face);
     for (int axis = 0; axis < 3; axis++) c[axis] = face[axis].hi;
-    cc = c[0] * c[0] + c[1] * c[1] + c[2] * c[2];
-    cd = c[0] * d[0] + c[1] * d[1] + c[2] * d[2];
-    dd = d[0] * d[0] + d[1] * d[1] + d[2] * d[2];
-    area_uv = exact_area_uv(rec_words);
+    wide_cross(req, face_exact);
+    cc_exact = '0;
+    cd_exact = '0;
+    dd_exact = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      dir_exact[axis] = wide_of(scaled_req.dir[axis]);
+      cc_exact += huge_product(huge_t'(face_exact[axis]), huge_t'(face_exact[axis]));
+      cd_exact += huge_product(huge_t'(face_exact[axis]), huge_t'(dir_exact[axis]));
+      dd_exact += dir_exact[axis] * dir_exact[axis];
+    end
+    cc = huge_to_real(cc_exact, 4 * UnitExponent);
+    cd = huge_to_real(cd_exact, 3 * UnitExponent);
+    dd = wide_to_real(dd_exact, 2 * UnitExponent);
+    area_exact = wide_area_uv(rec_words);
+    area_uv = wide_to_real(area_exact, 2 * UnitExponent);
     width_height = (real'(desc_words[0][15:0]) + 1.0) * (real'(desc_words[0][31:16]) + 1.0);
 
     // Cone at the hit, rounded to 24 bits with no exponent limit and flushed below 2^-126. The
@@ -560,11 +693,12 @@ class krl_ref_model;
     low_code = code_of(regs.lod_min) < code_of(regs.lod_max) ? code_of(regs.lod_min) :
         code_of(regs.lod_max);
 
-    // Both areas are rounded to 24 bits, and one below 2^-126 counts as zero.
-    if (magnitude(round_to_xf(cc, 0.0)) < pow2(-126)) begin
+    // Both areas are rounded once to 24 bits, and one below 2^-126 counts as zero.
+    area_rounded = wide_round(area_exact, 2 * UnitExponent, 24, area_rest);
+    if (below_fp32_normal(cc_exact, 4 * UnitExponent)) begin
       rsp.status = KrlStWorldDegen;
       rsp.lod = regs.lod_max;
-    end else if (magnitude(round_to_xf(area_uv, 0.0)) < pow2(-126)) begin
+    end else if (magnitude(area_rounded) < pow2(-126)) begin
       rsp.status = KrlStUvDegen;
       rsp.lod = krl_lod_t'(low_code);
     end else if (w_hit_bits[30:0] == 0) begin
@@ -613,7 +747,7 @@ class krl_ref_model;
     if (en_aniso) begin
       if (rsp.status == KrlStOk) begin
         rsp.lod_minor = krl_lod_t'(minor_code);
-        major_axis(scaled_req, uv, detail);
+        major_axis(scaled_req, rec_words, uv, detail);
       end else begin
         detail.axis_fixed = 1'b1;
         detail.axis_u = 1.0;
@@ -834,54 +968,42 @@ class krl_ref_model;
     return 1'b1;
   endfunction
 
-  // UV image of d projected onto the plane, as a unit vector. With m = c x d and
-  // g_u = du1·e2 - du2·e1, the u component times c·c is m·g_u, which equals du1·B1 + du2·B2.
-  function automatic void major_axis(krl_hit_req_t req, real uv[6], inout detail_t detail);
-    dd_t edge1[3], edge2[3], face[3], dir[3], perpendicular[3], gradient_u[3], gradient_v[3];
-    dd_t du1, dv1, du2, dv2, image_u, image_v;
-    real perpendicular_norm, face_norm, dir_norm, scale, length, dir_scale;
+  // UV image of d projected onto the plane, as a unit vector. The image is exact and rounded
+  // once to float64 before it is normalized, so the axis stands for the exact one to about 2^-52.
+  function automatic void major_axis(krl_hit_req_t req, logic [31:0] rec_words[16], real uv[6],
+                                     inout detail_t detail);
+    dd_t face[3], dir[3], perpendicular[3];
+    huge_t image[2];
+    real image_u, image_v, perpendicular_norm, face_norm, dir_norm, scale, length, dir_scale;
 
     // d is scaled by a power of two to keep the low parts of the products above the float64
     // normal range.
     dir_scale = pow2(127 - largest_exponent(req.dir));
-    for (int axis = 0; axis < 3; axis++) begin
-      edge1[axis] = dd_difference(to_real(req.pos[1][axis]), to_real(req.pos[0][axis]));
-      edge2[axis] = dd_difference(to_real(req.pos[2][axis]), to_real(req.pos[0][axis]));
-      dir[axis]   = dd_of(to_real(req.dir[axis]) * dir_scale);
-    end
+    for (int axis = 0; axis < 3; axis++) dir[axis] = dd_of(to_real(req.dir[axis]) * dir_scale);
     exact_cross(req, face);
     dd_cross(face, dir, perpendicular);
-    du1 = dd_difference(uv[2], uv[0]);
-    dv1 = dd_difference(uv[3], uv[1]);
-    du2 = dd_difference(uv[4], uv[0]);
-    dv2 = dd_difference(uv[5], uv[1]);
-    for (int axis = 0; axis < 3; axis++) begin
-      gradient_u[axis] = dd_cross_term(du1, edge2[axis], du2, edge1[axis]);
-      gradient_v[axis] = dd_cross_term(dv1, edge2[axis], dv2, edge1[axis]);
-    end
-    image_u = dd_dot(perpendicular, gradient_u);
-    image_v = dd_dot(perpendicular, gradient_v);
-
     perpendicular_norm = $sqrt(perpendicular[0].hi * perpendicular[0].hi +
                                perpendicular[1].hi * perpendicular[1].hi +
                                perpendicular[2].hi * perpendicular[2].hi);
     face_norm = $sqrt(face[0].hi * face[0].hi + face[1].hi * face[1].hi + face[2].hi * face[2].hi);
     dir_norm = $sqrt(dir[0].hi * dir[0].hi + dir[1].hi * dir[1].hi + dir[2].hi * dir[2].hi);
 
-    if (image_u.hi == 0.0 && image_v.hi == 0.0) begin
+    huge_axis_image(req, rec_words, image);
+    if (image[0] == 0 && image[1] == 0) begin
       detail.axis_fixed = 1'b1;
       detail.axis_u = 1.0;
       detail.axis_v = 0.0;
       return;
     end
-    scale = magnitude(image_u.hi) > magnitude(image_v.hi) ? magnitude(image_u.hi) :
-        magnitude(image_v.hi);
-    length = $sqrt((image_u.hi / scale) ** 2 + (image_v.hi / scale) ** 2);
-    detail.axis_u = image_u.hi / scale / length;
-    detail.axis_v = image_v.hi / scale / length;
+    image_u = huge_to_real(image[0], 5 * UnitExponent);
+    image_v = huge_to_real(image[1], 5 * UnitExponent);
+    scale = magnitude(image_u) > magnitude(image_v) ? magnitude(image_u) : magnitude(image_v);
+    length = $sqrt((image_u / scale) ** 2 + (image_v / scale) ** 2);
+    detail.axis_u = image_u / scale / length;
+    detail.axis_v = image_v / scale / length;
 
     // Components are held to the exact value only where a float64 evaluation comes within 2^-12
-    // of it. The double-double value above stands for the exact one.
+    // of it.
     detail.axis_float64_close = axis_float64(req, uv, detail.axis_float64_u, detail.axis_float64_v)
         && magnitude(detail.axis_float64_u - detail.axis_u) <= pow2(-12) &&
         magnitude(detail.axis_float64_v - detail.axis_v) <= pow2(-12);

@@ -817,6 +817,65 @@ module krl_ref_model_tb;
     return target.predict(req, rec_words, desc_words, 0, 0, default_regs());
   endfunction
 
+  // Sums whose partial products cancel at two levels, and axis weights that nearly cancel
+  task automatic test_deep_cancel();
+    krl_hit_rsp_t rsp;
+    real nd, expected;
+
+    // c = (0, 0, -1) or A_uv = -1 from terms near 2^254, with cc = 1, cd = ±0.75, dd = 0.875 and a
+    // 64 x 64 texture
+    nd = log2(0.75) - log2(0.875) / 2.0;
+    expected = 6.0 - nd;
+    rsp = words_response(
+        full,
+        {
+          "ff000000 ff000000 0 40400000 40000000 0 40000000 3f800000 0 ",
+          "3e800000 bf000000 3f400000 3f800000 0 3f800000 ",
+          "0 0 3f800000 0 0 3f800000 0 0 0"
+        }
+    );
+    check(rsp.status == KrlStOk && near(full.last_lod_exact, expected, 1.0e-12), $sformatf(
+          "world sum cancelling at two levels: status 0x%h, λ %.9f, expected %.9f",
+          rsp.status,
+          full.last_lod_exact,
+          expected
+          ));
+    rsp = words_response(
+        full,
+        {
+          "0 0 0 3f800000 0 0 0 3f800000 0 ",
+          "3e800000 bf000000 3f400000 3f800000 0 3f800000 ",
+          "ff000000 ff000000 40400000 40000000 40000000 3f800000 0 0 0"
+        }
+    );
+    check(rsp.status == KrlStOk && near(full.last_lod_exact, expected, 1.0e-12), $sformatf(
+          "UV sum cancelling at two levels: status 0x%h, λ %.9f, expected %.9f",
+          rsp.status,
+          full.last_lod_exact,
+          expected
+          ));
+
+    // B1 + B2 at 2^-52.5 of B1, where the exact axis is (0.000158, 1.0) and the float64 formula
+    // gives (0.0000000074, 1.0)
+    rsp = words_response(
+        full,
+        {
+          "144a1610 449276fe df686f95 c5259776 3e7a790f 449a5c1f bb3c55be ",
+          "44c1e6bd c4e20eb6 b5a5d8a6 8044c026 341eebc4 3c0464f8 0 3d40518f ",
+          "5677396d 63f8bb79 806162c9 17d919ee c361fb38 2dae81e4 0 0 0"
+        }
+    );
+    check(near(full.last_axis[0], 0.000158, 1.0e-6) && near(full.last_axis[1], 1.0, 1.0e-6
+          ) && full.last_detail.axis_components && near(
+          full.last_detail.axis_float64_u, 7.4e-9, 1.0e-9), $sformatf(
+          "axis with nearly cancelling weights (%.9f, %.9f), float64 (%.10f, %.9f)",
+          full.last_axis[0],
+          full.last_axis[1],
+          full.last_detail.axis_float64_u,
+          full.last_detail.axis_float64_v
+          ));
+  endtask
+
   function automatic bit reported(krl_ref_model target, krl_ref_model::range_kind_e kind);
     return target.last_detail.out_of_range[kind];
   endfunction
@@ -1013,6 +1072,7 @@ module krl_ref_model_tb;
     test_compare_features();
     test_wide_rounding();
     test_range();
+    test_deep_cancel();
     $display("krl_ref_model_tb: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
