@@ -114,8 +114,8 @@ Every test ends by watching the hit response port for 500 cycles with no hit
 in flight, and a response valid in that time fails it. Response valid is also
 checked low in reset and in cycle 0 with the readies.
 
-The directed tests ``degen_cancel``, ``axis_needle`` and ``range_extreme``
-report their hits that differ from the model in one error line, which names
+The directed tests ``degen_cancel``, ``cross_two_level``, ``axis_needle``,
+``axis_weight_cancel`` and ``range_extreme`` report their hits that differ from the model in one error line, which names
 each such hit with every field that fails its check. The details of each hit
 are printed on lines of their own.
 
@@ -331,6 +331,19 @@ run as for any other test.
        with its descriptor cached must meet the limit of ``latency``, no
        screened hit may send a read, and every released head must be
        answered before the stream ends. The last check is the known failure.
+   * - ``fill_stream``
+     - Four rounds, each from reset. One hit on each of textures 0 to 3
+       fills the cache, warps 24 to 31 then send one hit each on the uncached
+       texture 200 in cycles 0 to 14, and from cycle 40 a cached hit of warps
+       0 to 23 in turn is offered every even cycle for 6,000 or 12,000
+       cycles. Records end 61 cycles after their AR (2 in two of the rounds)
+       and the fill 100 cycles after its AR, with every ready high. Every hit
+       must be answered and match the model, and every stream hit that the
+       latency limit covers must meet it. The interface bounds the wait only
+       of such hits, so the test holds each released head to
+       ``FillWaitLimit`` (1,000 cycles) from its acceptance, and its worst
+       wait may grow by at most 32 cycles from the shorter stream to the
+       longer. The released heads are the known failure.
    * - ``throughput``, ``throughput_burst``
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
@@ -363,6 +376,16 @@ run as for any other test.
        p0 = p1, and e2 equal to 8, 16, 2^20 and -4 times e1. The model must
        give ``KrlStWorldDegen`` for each, and the block must return it with λ
        and λ_minor at ``LOD_MAX`` and the axis (1, 0).
+   * - ``cross_two_level``
+     - 54 hits whose partial products cancel at two levels. With
+       p0 = (−H, −H, 0), p1 = (3m, 2m, 0) and p2 = (2m, m, 0) for nine pairs
+       (H, m) from (2^127, 1) to (2^100, 2^-30), c is (0, 0, −m²). The same
+       triangles are sent in the plane x = 0 and with every coordinate's sign
+       flipped, and the pattern is also put in the UV values, where
+       A_uv = −m². The other space has legs of m, so λ stays inside the
+       clamps. The model must give c or A_uv exactly and status OK, and every
+       field is checked against it. The first hit (H = 2^127, m = 1) is also
+       written out as words, and the built one must equal them.
    * - ``axis_needle``
      - A needle UV map with u0 about -5.3·10^7, the other coordinates near
        10^-4 and \|d projected\| = 0.0059·\|d\|, and six needle maps drawn
@@ -372,6 +395,16 @@ run as for any other test.
        component and rounding B1 and B2 to FP32 would move a component by more
        than 2^-6. Every field is checked against the model, and without the
        anisotropic footprint the axis must be zero.
+   * - ``axis_weight_cancel``
+     - A hit whose axis weights nearly cancel (B1 + B2 is 2^-52.5·B1) while
+       v0 = 9.2·10^21 carries that sum into the image, and eleven variants
+       that keep the structure: the triangle and d mirrored in each axis, the
+       axes turned, every position and d negated, d reversed, u or v mirrored,
+       u and v swapped, vertices 1 and 2 swapped with their UVs, and one
+       combination. The model must give the first hit the axis
+       (0.000158, 1.0) and hold every axis by component. Every field is
+       checked against the model, and without the anisotropic footprint the
+       axis must be zero.
    * - ``range_extreme``
      - Twelve hits whose intermediates leave the FP32 range: a component of
        c beyond it, with and without a cancelling window, 2·w_hit/D below it

@@ -1576,6 +1576,9 @@ task automatic run_test(string name);
     "axis_needle": test_axis_needle();
     "range_extreme": test_range_extreme();
     "range_random": test_range_random();
+    "fill_stream": test_fill_stream();
+    "cross_two_level": test_cross_two_level();
+    "axis_weight_cancel": test_axis_weight_cancel();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

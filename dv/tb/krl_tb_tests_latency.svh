@@ -459,3 +459,240 @@ task automatic test_latency_stream();
              fill_heads
              ));
 endtask
+
+// Fill heads under a steady stream. After each reset one hit on each of textures 0 to 3 fills
+// the cache. Then warps 24 to 31 each send one hit on texture 200, which one fill releases
+// together, and from cycle 40 a cached hit of warps 0 to 23 in turn is offered every even
+// cycle for the length of the stream. Records come a fixed number of cycles after AR and the
+// fill 100 cycles after its AR.
+localparam int unsigned FillStreamWarps = 8;
+localparam int unsigned FillStreamFirstWarp = 24;
+localparam int unsigned FillStreamStart = 40;
+localparam int unsigned FillStreamFill = 100;
+localparam logic [TexIdW-1:0] FillStreamColdTex = 16'd200;
+
+// The interface bounds the latency only of a cached hit at its warp's head and states no bound
+// for the others, so we hold a fill head to this many cycles from its acceptance.
+localparam longint unsigned FillWaitLimit = 1000;
+
+// A longer stream may add this much to the worst fill-head wait, for the phase of the stream
+localparam longint unsigned FillStreamSlack = 32;
+
+typedef struct {
+  int unsigned record_latency;
+  int unsigned stream_cycles;
+  int unsigned stream_hits;
+  int unsigned over;
+  int unsigned after_stream;
+  longint unsigned worst;
+  int unsigned measured;
+  int unsigned late;
+  longint unsigned late_worst;
+} fill_stream_round_t;
+
+// 64 x 64 descriptors, written before any hit can write a drawn one
+function automatic void square_desc(logic [TexIdW-1:0] tex_id);
+  desc_words_t desc;
+  foreach (desc[i]) desc[i] = '0;
+  desc[0] = {16'd63, 16'd63};
+  memory.write_desc(scene.desc_address(tex_id), desc);
+endfunction
+
+task automatic fill_stream_round(bit first, int unsigned record_latency, int unsigned stream_cycles,
+                                 output fill_stream_round_t result);
+  krl_hit_item heads[$], stream[$], last_of_warp[int unsigned];
+  longint unsigned origin, stream_end, limit;
+  int unsigned index = 0;
+
+  result = '{default: 0};
+  result.record_latency = record_latency;
+  result.stream_cycles = stream_cycles;
+  if (!first) begin
+    assert_reset();
+    release_reset(10);
+  end
+  attr_mem.fixed_latency = 0;
+  desc_mem.fixed_latency = 0;
+
+  // Warm-up fills
+  for (int unsigned tex = 0; tex < 4; tex++) begin
+    krl_hit_item item = texture_hit(TexIdW'(tex), 0);
+    item.req.warp = WarpW'(tex);
+    send_queue.push_back(item);
+  end
+  drain();
+  attr_mem.fixed_latency = record_latency;
+  desc_mem.fixed_latency = FillStreamFill;
+
+  // Fill heads, accepted on cycles 0 to 14
+  for (int unsigned k = 0; k < FillStreamWarps; k++) begin
+    krl_hit_item item = texture_hit(FillStreamColdTex, 0);
+    item.req.warp = WarpW'(FillStreamFirstWarp + k);
+    send_queue.push_back(item);
+    heads.push_back(item);
+  end
+  limit = cycle + 1000;
+  while (heads[0].accept_cycle == 0 && cycle < limit) @(posedge clk);
+  origin = heads[0].accept_cycle;
+  if (origin == 0) begin
+    tb_error("fill_stream: first fill head not accepted");
+    drain();
+    return;
+  end
+
+  // Stream, queued one ahead so that every even cycle has a hit on offer
+  while (cycle + 2 < origin + 64'(FillStreamStart)) @(posedge clk);
+  stream_end = origin + 64'(FillStreamStart + stream_cycles);
+  while (cycle < stream_end) begin
+    if (send_queue.size() == 0) begin
+      krl_hit_item item = texture_hit(TexIdW'(index % 4), 0);
+      item.req.warp = WarpW'(index % 24);
+      send_queue.push_back(item);
+      stream.push_back(item);
+      index++;
+    end
+    @(posedge clk);
+  end
+  drain();
+  result.stream_hits = stream.size();
+
+  if (stream[0].accept_cycle != origin + 64'(FillStreamStart))
+    tb_error($sformatf(
+             "fill_stream: first stream hit accepted %0d cycles after the first fill head, not %0d",
+             stream[0].accept_cycle - origin,
+             FillStreamStart
+             ));
+  foreach (heads[k])
+    if (heads[k].accept_cycle != origin + 64'(2 * k))
+      tb_error($sformatf(
+               "fill_stream: fill head %0d accepted %0d cycles after the first, not %0d",
+               k,
+               heads[k].accept_cycle - origin,
+               2 * k
+               ));
+
+  // Fill heads against the wait limit
+  foreach (heads[k]) begin
+    longint unsigned waited = heads[k].response_cycle - heads[k].accept_cycle;
+    if (!heads[k].returned) begin
+      result.over++;
+      continue;
+    end
+    if (waited > result.worst) result.worst = waited;
+    if (waited > FillWaitLimit) result.over++;
+    if (heads[k].response_cycle > stream[$].accept_cycle) result.after_stream++;
+  end
+
+  // Stream hits under the latency limit: descriptor cached and the previous hit of the warp
+  // answered by the accept
+  foreach (stream[i]) begin
+    hit_latency_t latency;
+    string exclusion;
+    int unsigned warp = 32'(stream[i].req.warp);
+    bit older_waiting = last_of_warp.exists(warp);
+    if (older_waiting) older_waiting = last_of_warp[warp].response_cycle > stream[i].accept_cycle;
+    last_of_warp[warp] = stream[i];
+    latency = classify_hit(stream[i]);
+    exclusion = latency_exclusion(stream[i], latency, 32'(older_waiting));
+    if (exclusion != "") begin
+      note_exclusion(exclusion);
+      continue;
+    end
+    result.measured++;
+    if (latency.extra > 40) begin
+      result.late++;
+      if (latency.extra > result.late_worst) result.late_worst = latency.extra;
+    end
+  end
+  report_exclusions("fill_stream");
+
+  $display("FIGURES fill_stream: reads %0d, stream %0d cycles (%0d hits), %s %0d of %0d, %s %0d",
+           record_latency, stream_cycles, stream.size(), "fill heads over the limit", result.over,
+           FillStreamWarps, "worst wait", result.worst);
+  $display("  %0d fill heads answered after the last stream accept, %0d of %0d %s",
+           result.after_stream, result.late, result.measured,
+           "stream hits under the latency limit over it");
+  foreach (heads[k])
+    $display(
+        "fill_stream: warp %0d accepted %0d, answered %0d cycles later",
+        heads[k].req.warp,
+        heads[k].accept_cycle - origin,
+        heads[k].response_cycle - heads[k].accept_cycle
+    );
+endtask
+
+task automatic test_fill_stream();
+  int unsigned record_latencies[2] = '{61, 2};
+  int unsigned stream_lengths[2] = '{6000, 12000};
+  fill_stream_round_t rounds[$];
+  string over = "", growth = "", late = "";
+  int unsigned over_rounds = 0, measured = 0;
+  knobs.hits = 0;
+  latency_record = 1;
+  for (int unsigned tex = 0; tex < 4; tex++) square_desc(TexIdW'(tex));
+  square_desc(FillStreamColdTex);
+  start();
+
+  foreach (record_latencies[r]) begin
+    fill_stream_round_t shorter;
+    foreach (stream_lengths[n]) begin
+      fill_stream_round_t result;
+      fill_stream_round(rounds.size() == 0, record_latencies[r], stream_lengths[n], result);
+      rounds.push_back(result);
+      measured += result.measured;
+      if (result.over != 0) begin
+        over_rounds++;
+        over = {
+          over,
+          $sformatf(
+              " reads %0d stream %0d: %0d of %0d, worst %0d;",
+              result.record_latency,
+              result.stream_cycles,
+              result.over,
+              FillStreamWarps,
+              result.worst
+          )
+        };
+      end
+      if (result.late != 0)
+        late = {
+          late,
+          $sformatf(
+              " reads %0d stream %0d: %0d of %0d, worst %0d;",
+              result.record_latency,
+              result.stream_cycles,
+              result.late,
+              result.measured,
+              result.late_worst
+          )
+        };
+      if (n != 0 && result.worst > shorter.worst + FillStreamSlack)
+        growth = {
+          growth,
+          $sformatf(
+              " reads %0d: %0d after %0d cycles, %0d after %0d;",
+              result.record_latency,
+              shorter.worst,
+              shorter.stream_cycles,
+              result.worst,
+              result.stream_cycles
+          )
+        };
+      shorter = result;
+    end
+  end
+  attr_mem.fixed_latency = 0;
+  desc_mem.fixed_latency = 0;
+
+  if (over != "")
+    tb_error($sformatf(
+             "fill_stream: fill heads over %0d cycles from acceptance in %0d of %0d rounds:%s",
+             FillWaitLimit,
+             over_rounds,
+             rounds.size(),
+             over
+             ));
+  if (growth != "") tb_error({"fill_stream: worst fill-head wait grows with the stream:", growth});
+  if (late != "") tb_error({"fill_stream: hits under the latency limit over it:", late});
+  if (measured == 0) tb_error("fill_stream: no stream hit met the latency limit's conditions");
+endtask
