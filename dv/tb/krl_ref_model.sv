@@ -1,6 +1,55 @@
 // Transaction-level reference model of a hit, in float64
 typedef class krl_accuracy;
 
+// Exact sums of products at Width bits, for values of InW bits whose bit lengths fit. Narrow
+// widths save time, because a multiply costs about the square of its width.
+class krl_exact_sums #(
+    int Width = 320,
+    int InW   = 640
+);
+  typedef logic signed [Width-1:0] value_t;
+  typedef logic signed [InW-1:0] in_t;
+
+  // c·c and c·d
+  static function automatic void face_sums(input in_t face[6], input in_t dir[6], output in_t cc,
+                                           output in_t cd);
+    value_t cc_value, cd_value;
+    cc_value = '0;
+    cd_value = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      cc_value += value_t'(face[axis]) * value_t'(face[axis]);
+      cd_value += value_t'(face[axis]) * value_t'(dir[axis]);
+    end
+    cc = in_t'(cc_value);
+    cd = in_t'(cd_value);
+  endfunction
+
+  // (du1·B1 + du2·B2, dv1·B1 + dv2·B2) from the edges e1 and e2, d and (du1, dv1, du2, dv2)
+  static function automatic void axis_image(input in_t edges[6], input in_t dir[6],
+                                            input in_t uv[6], output in_t image[2]);
+    value_t e1[3], e2[3], d[3], de1, de2, e11, e22, e12, b1, b2;
+    de1 = '0;
+    de2 = '0;
+    e11 = '0;
+    e22 = '0;
+    e12 = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      e1[axis] = value_t'(edges[axis]);
+      e2[axis] = value_t'(edges[3+axis]);
+      d[axis]  = value_t'(dir[axis]);
+      de1 += d[axis] * e1[axis];
+      de2 += d[axis] * e2[axis];
+      e11 += e1[axis] * e1[axis];
+      e22 += e2[axis] * e2[axis];
+      e12 += e1[axis] * e2[axis];
+    end
+    b1 = de1 * e22 - de2 * e12;
+    b2 = de2 * e11 - de1 * e12;
+    image[0] = in_t'(value_t'(uv[0]) * b1 + value_t'(uv[2]) * b2);
+    image[1] = in_t'(value_t'(uv[1]) * b1 + value_t'(uv[3]) * b2);
+  endfunction
+endclass
+
 class krl_ref_model;
 
   // Optional features of the build under test
@@ -199,6 +248,7 @@ class krl_ref_model;
   // in 1,536 bits. A multiply at that width costs twelve at 640 bits, so a product is taken at
   // 640 bits whenever its factors fit once their common powers of two are shifted out.
   localparam int WideW = 640;
+  localparam int NarrowW = 320;
   localparam int HugeW = 1536;
   localparam int UnitExponent = -149;
   typedef logic signed [WideW-1:0] wide_t;
@@ -315,6 +365,31 @@ class krl_ref_model;
     return (a_part * b_part) <<< (a_low + b_low);
   endfunction
 
+  static function automatic int wide_trailing(wide_t value);
+    int low;
+    low = 0;
+    while (low + 64 < WideW && value[low+:64] == 0) low += 64;
+    while (low + 1 < WideW && !value[low]) low++;
+    return low;
+  endfunction
+
+  // Shifts the trailing zeros that the values share out of them and returns the shift. length
+  // gets the bit length of the largest magnitude.
+  static function automatic int wide_strip(inout wide_t values[6], output int length);
+    int shift;
+    shift  = WideW;
+    length = 0;
+    foreach (values[i])
+    if (values[i] != 0 && wide_trailing(values[i]) < shift) shift = wide_trailing(values[i]);
+    if (shift == WideW) return 0;
+    foreach (values[i]) begin
+      values[i] = values[i] >>> shift;
+      if (values[i] != 0 && wide_exponent(values[i], 0) >= length)
+        length = wide_exponent(values[i], 0) + 1;
+    end
+    return shift;
+  endfunction
+
   static function automatic void wide_edges(krl_hit_req_t req, output wide_t edge1[3],
                                             output wide_t edge2[3]);
     for (int axis = 0; axis < 3; axis++) begin
@@ -335,8 +410,13 @@ class krl_ref_model;
 
   // Exact cross product of the edges, kept to 106 bits as high and low float64 parts
   static function automatic void exact_cross(krl_hit_req_t req, output dd_t c[3]);
-    wide_t exact[3], rest;
+    wide_t exact[3];
     wide_cross(req, exact);
+    cross_parts(exact, c);
+  endfunction
+
+  static function automatic void cross_parts(wide_t exact[3], output dd_t c[3]);
+    wide_t rest;
     for (int axis = 0; axis < 3; axis++) begin
       c[axis].hi = wide_round(exact[axis], 2 * UnitExponent, 53, rest);
       c[axis].lo = wide_to_real(rest, 2 * UnitExponent);
@@ -357,10 +437,42 @@ class krl_ref_model;
     return wide_to_real(wide_area_uv(rec_words), 2 * UnitExponent);
   endfunction
 
-  // An exact value whose rounding to 24 bits lies below 2^-126, as an area that counts as zero
-  static function automatic bit below_fp32_normal(huge_t value, int unit);
-    huge_t rest;
-    return magnitude(huge_round(value, unit, 24, rest)) < pow2(-126);
+  // c·c and c·d from the exact c, each rounded once to float64, and whether c·c rounded to 24
+  // bits lies below 2^-126. dir is d as the block scales it. The sums are taken at 320 or 640 bits
+  // once the shared powers of two are shifted out, and at 1,536 bits when they still do not fit.
+  static function automatic void exact_face_sums(wide_t face[3], fp32_t [2:0] dir, output real cc,
+                                                 output real cd, output bit world_zero);
+    wide_t face_part[6], dir_part[6], cc_small, cd_small, rest;
+    huge_t cc_exact, cd_exact, huge_rest;
+    int face_shift, dir_shift, face_length, dir_length, longest;
+    foreach (face_part[i]) begin
+      face_part[i] = i < 3 ? face[i] : '0;
+      dir_part[i]  = i < 3 ? wide_of(dir[i]) : '0;
+    end
+    face_shift = wide_strip(face_part, face_length);
+    dir_shift = wide_strip(dir_part, dir_length);
+    longest = face_length > dir_length ? face_length : dir_length;
+
+    if (face_length + longest + 3 < WideW) begin
+      if (face_length + longest + 3 < NarrowW)
+        krl_exact_sums#(NarrowW, WideW)::face_sums(face_part, dir_part, cc_small, cd_small);
+      else krl_exact_sums#(WideW, WideW)::face_sums(face_part, dir_part, cc_small, cd_small);
+      cc = wide_to_real(cc_small, 4 * UnitExponent + 2 * face_shift);
+      cd = wide_to_real(cd_small, 3 * UnitExponent + face_shift + dir_shift);
+      world_zero = magnitude(wide_round(cc_small, 4 * UnitExponent + 2 * face_shift, 24, rest)) <
+          pow2(-126);
+      return;
+    end
+
+    cc_exact = '0;
+    cd_exact = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      cc_exact += huge_product(huge_t'(face[axis]), huge_t'(face[axis]));
+      cd_exact += huge_product(huge_t'(face[axis]), huge_t'(wide_of(dir[axis])));
+    end
+    cc = huge_to_real(cc_exact, 4 * UnitExponent);
+    cd = huge_to_real(cd_exact, 3 * UnitExponent);
+    world_zero = magnitude(huge_round(cc_exact, 4 * UnitExponent, 24, huge_rest)) < pow2(-126);
   endfunction
 
   // The axis image (du1·B1 + du2·B2, dv1·B1 + dv2·B2), exact in units of 2^-745, with d as the
@@ -391,6 +503,44 @@ class krl_ref_model;
     dv2 = huge_t'(wide_of(rec_words[5])) - huge_t'(wide_of(rec_words[1]));
     image[0] = huge_product(du1, b1) + huge_product(du2, b2);
     image[1] = huge_product(dv1, b1) + huge_product(dv2, b2);
+  endfunction
+
+  // The axis image rounded once to float64, at the narrowest of the face sums' widths that fits
+  static function automatic void exact_axis_image(krl_hit_req_t req, logic [31:0] rec_words[16],
+                                                  output real image[2], output bit image_zero);
+    wide_t edge1[3], edge2[3], edge_part[6], dir_part[6], uv_part[6];
+    wide_t image_small[2];
+    huge_t image_exact[2];
+    int edge_shift, dir_shift, uv_shift, edge_length, dir_length, uv_length, length, unit;
+    wide_edges(req, edge1, edge2);
+    for (int axis = 0; axis < 3; axis++) begin
+      edge_part[axis] = edge1[axis];
+      edge_part[3+axis] = edge2[axis];
+      dir_part[axis] = wide_of(req.dir[axis]);
+      dir_part[3+axis] = '0;
+    end
+    for (int k = 0; k < 4; k++) uv_part[k] = wide_of(rec_words[2+k]) - wide_of(rec_words[k%2]);
+    uv_part[4] = '0;
+    uv_part[5] = '0;
+    edge_shift = wide_strip(edge_part, edge_length);
+    dir_shift = wide_strip(dir_part, dir_length);
+    uv_shift = wide_strip(uv_part, uv_length);
+
+    // Each partial sum is shorter than the image, so the image's length decides the width.
+    length = uv_length + dir_length + 3 * edge_length + 8;
+    if (length < WideW) begin
+      if (length < NarrowW)
+        krl_exact_sums#(NarrowW, WideW)::axis_image(edge_part, dir_part, uv_part, image_small);
+      else krl_exact_sums#(WideW, WideW)::axis_image(edge_part, dir_part, uv_part, image_small);
+      unit = 5 * UnitExponent + uv_shift + dir_shift + 3 * edge_shift;
+      image_zero = image_small[0] == 0 && image_small[1] == 0;
+      foreach (image[k]) image[k] = wide_to_real(image_small[k], unit);
+      return;
+    end
+
+    huge_axis_image(req, rec_words, image_exact);
+    image_zero = image_exact[0] == 0 && image_exact[1] == 0;
+    foreach (image[k]) image[k] = huge_to_real(image_exact[k], 5 * UnitExponent);
   endfunction
 
   // The difference is split into a high part of 24 bits and the exact rest. A rest below 2^-126
@@ -576,7 +726,7 @@ class krl_ref_model;
     real d[3], e1[3], e2[3], c[3], uv[6], w_hit_rounded, w_hit_flushed;
     dd_t face[3];
     wide_t face_exact[3], dir_exact[3], dd_exact, area_exact, area_rest;
-    huge_t cc_exact, cd_exact;
+    bit world_zero;
     real cc, cd, dd, area_uv, area_rounded, width_height;
     real nd, nd_raw, x, x_minor, n_dot_d;
     bit in_range_geometry;
@@ -656,20 +806,15 @@ class krl_ref_model;
       e1[axis] = to_real(req.pos[1][axis]) - to_real(req.pos[0][axis]);
       e2[axis] = to_real(req.pos[2][axis]) - to_real(req.pos[0][axis]);
     end
-    exact_cross(req, face);
-    for (int axis = 0; axis < 3; axis++) c[axis] = face[axis].hi;
     wide_cross(req, face_exact);
-    cc_exact = '0;
-    cd_exact = '0;
+    cross_parts(face_exact, face);
+    for (int axis = 0; axis < 3; axis++) c[axis] = face[axis].hi;
+    exact_face_sums(face_exact, scaled_req.dir, cc, cd, world_zero);
     dd_exact = '0;
     for (int axis = 0; axis < 3; axis++) begin
       dir_exact[axis] = wide_of(scaled_req.dir[axis]);
-      cc_exact += huge_product(huge_t'(face_exact[axis]), huge_t'(face_exact[axis]));
-      cd_exact += huge_product(huge_t'(face_exact[axis]), huge_t'(dir_exact[axis]));
       dd_exact += dir_exact[axis] * dir_exact[axis];
     end
-    cc = huge_to_real(cc_exact, 4 * UnitExponent);
-    cd = huge_to_real(cd_exact, 3 * UnitExponent);
     dd = wide_to_real(dd_exact, 2 * UnitExponent);
     area_exact = wide_area_uv(rec_words);
     area_uv = wide_to_real(area_exact, 2 * UnitExponent);
@@ -695,7 +840,7 @@ class krl_ref_model;
 
     // Both areas are rounded once to 24 bits, and one below 2^-126 counts as zero.
     area_rounded = wide_round(area_exact, 2 * UnitExponent, 24, area_rest);
-    if (below_fp32_normal(cc_exact, 4 * UnitExponent)) begin
+    if (world_zero) begin
       rsp.status = KrlStWorldDegen;
       rsp.lod = regs.lod_max;
     end else if (magnitude(area_rounded) < pow2(-126)) begin
@@ -747,7 +892,7 @@ class krl_ref_model;
     if (en_aniso) begin
       if (rsp.status == KrlStOk) begin
         rsp.lod_minor = krl_lod_t'(minor_code);
-        major_axis(scaled_req, rec_words, uv, detail);
+        major_axis(scaled_req, rec_words, uv, face, detail);
       end else begin
         detail.axis_fixed = 1'b1;
         detail.axis_u = 1.0;
@@ -971,16 +1116,16 @@ class krl_ref_model;
   // UV image of d projected onto the plane, as a unit vector. The image is exact and rounded
   // once to float64 before it is normalized, so the axis stands for the exact one to about 2^-52.
   function automatic void major_axis(krl_hit_req_t req, logic [31:0] rec_words[16], real uv[6],
-                                     inout detail_t detail);
-    dd_t face[3], dir[3], perpendicular[3];
-    huge_t image[2];
+                                     dd_t face[3], inout detail_t detail);
+    dd_t dir[3], perpendicular[3];
+    real image[2];
+    bit image_zero;
     real image_u, image_v, perpendicular_norm, face_norm, dir_norm, scale, length, dir_scale;
 
     // d is scaled by a power of two to keep the low parts of the products above the float64
     // normal range.
     dir_scale = pow2(127 - largest_exponent(req.dir));
     for (int axis = 0; axis < 3; axis++) dir[axis] = dd_of(to_real(req.dir[axis]) * dir_scale);
-    exact_cross(req, face);
     dd_cross(face, dir, perpendicular);
     perpendicular_norm = $sqrt(perpendicular[0].hi * perpendicular[0].hi +
                                perpendicular[1].hi * perpendicular[1].hi +
@@ -988,15 +1133,15 @@ class krl_ref_model;
     face_norm = $sqrt(face[0].hi * face[0].hi + face[1].hi * face[1].hi + face[2].hi * face[2].hi);
     dir_norm = $sqrt(dir[0].hi * dir[0].hi + dir[1].hi * dir[1].hi + dir[2].hi * dir[2].hi);
 
-    huge_axis_image(req, rec_words, image);
-    if (image[0] == 0 && image[1] == 0) begin
+    exact_axis_image(req, rec_words, image, image_zero);
+    if (image_zero) begin
       detail.axis_fixed = 1'b1;
       detail.axis_u = 1.0;
       detail.axis_v = 0.0;
       return;
     end
-    image_u = huge_to_real(image[0], 5 * UnitExponent);
-    image_v = huge_to_real(image[1], 5 * UnitExponent);
+    image_u = image[0];
+    image_v = image[1];
     scale = magnitude(image_u) > magnitude(image_v) ? magnitude(image_u) : magnitude(image_v);
     length = $sqrt((image_u / scale) ** 2 + (image_v / scale) ** 2);
     detail.axis_u = image_u / scale / length;

@@ -874,6 +874,29 @@ module krl_ref_model_tb;
           full.last_detail.axis_float64_u,
           full.last_detail.axis_float64_v
           ));
+
+    // The 640-bit image against the 1,536-bit one, over coordinates from 2^-60 to 2^60
+    for (int i = 0; i < 500; i++) begin
+      krl_hit_req_t req;
+      logic [31:0] rec_words[16];
+      logic [31:0] desc_words[8];
+      krl_ref_model::huge_t image_exact[2];
+      real image[2];
+      bit image_zero;
+      blank(req, rec_words, desc_words);
+      for (int k = 0; k < 9; k++)
+      req.pos[k/3][k%3] = krl_cases::f32(dyadic(-60, 60) * (coin_flip() ? 1.0 : -1.0));
+      for (int k = 0; k < 3; k++)
+      req.dir[k] = krl_cases::f32(dyadic(-20, 20) * (coin_flip() ? 1.0 : -1.0));
+      for (int k = 0; k < 6; k++)
+      rec_words[k] = krl_cases::f32(dyadic(-30, 30) * (coin_flip() ? 1.0 : -1.0));
+      krl_ref_model::exact_axis_image(req, rec_words, image, image_zero);
+      krl_ref_model::huge_axis_image(req, rec_words, image_exact);
+      check(image[0] == krl_ref_model::huge_to_real(image_exact[0], 5 * krl_ref_model::UnitExponent
+            ) && image[1] == krl_ref_model::huge_to_real(
+            image_exact[1], 5 * krl_ref_model::UnitExponent), $sformatf(
+            "axis image (%g, %g) at 640 bits", image[0], image[1]));
+    end
   endtask
 
   function automatic bit reported(krl_ref_model target, krl_ref_model::range_kind_e kind);
