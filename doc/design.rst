@@ -386,33 +386,23 @@ to a signed zero. The status rules still compare cc and \|A_uv\| with
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b of two FP32 values as a rounded xf high part and an exact xf low part.
 ``krl_fp_sop`` sums a parameter number of signed xf products (2 to 9 in this
-design, in ten parameter sets) with a single rounding, six cycles after its
-operands. It holds no logic of its own and wires one ``krl_fp_sop_term`` per
-product into one ``krl_fp_sop_sum``:
+design, in ten parameter sets) and rounds the exact sum once to nearest even,
+six cycles after its operands, however far apart the products lie and however
+many of them cancel. It holds no logic of its own and wires one
+``krl_fp_sop_term`` per product into one ``krl_fp_sop_sum``:
 
 * ``krl_fp_sop_term`` is stage 1 of one product. It multiplies the first
   mantissa by each half of the second, which gives two exact partial products,
-  and registers them with the exponent sum, the sign and the count of trailing
-  zeros.
-* ``krl_fp_sop_sum`` is stages 2 to 6. It joins each pair of partial products
-  into the exact product, aligns every product under the one with the largest
-  exponent sum in a window of ``WinW`` bits (48 to 96), compresses them in
-  carry-save form, adds, normalizes and rounds once to nearest even. With
-  ``HasLow`` set it adds a stage 7, which rounds what the first rounding left
-  out and returns it as ``res_lo_o`` one cycle after ``res_o``. Without it
+  and registers them with the product's sign.
+* ``krl_fp_sop_sum`` orders the products by exponent sum in stage 1, beside
+  the multipliers, and then does stages 2 to 6. It joins each pair of partial
+  products into the exact 48-bit product, places every product in one
+  accumulator, compresses them in carry-save form, adds, normalizes and rounds.
+  With ``HasLow`` set it adds a stage 7, which rounds what the first rounding
+  left out and returns it as ``res_lo_o`` one cycle after ``res_o``. Without it
   ``res_lo_o`` is zero and no logic is built for it.
 
-The window's last place is u = 2^(Ea + Eb + 2 − WinW), where Ea and Eb are
-the unbiased exponents of the two factors with the largest exponent sum. A
-product that has a bit set below u loses bits. We floor every such product to
-a multiple of u, whatever its sign, so with k products losing bits the window
-sum S lies below the exact sum E by less than k·u. A negative S within
-(k − 1)·u of zero can therefore hide an exact zero, and so can S = 0 and
-S = −u for any k. These sums form the zero band, and for them the result
-comes from a second window. A sum outside the band but below 2^(24 + c)·u in
-magnitude (c as below) is no better, because k·u can then exceed 2^-24 of
-\|E\|, so the second window takes it as well unless it is deep. The outputs
-follow from k and S:
+The outputs follow from the exact sum E:
 
 .. list-table::
    :header-rows: 1
@@ -421,95 +411,76 @@ follow from k and S:
    * - Case
      - ``res_o``
      - ``res_lo_o``
-   * - k = 0
+   * - E = 0
+     - +0
+     - +0
+   * - E rounds to a magnitude from 2^-1022 to below 2^1024
      - E rounded once to nearest even
-     - E − ``res_o`` rounded once to nearest even
-   * - k ≥ 1 and S in the zero band, or \|S\| < 2^(24 + c)·u and a
-       second window that is not deep
-     - the second window's result
-     - the second window's low part
-   * - k ≥ 1, a deep second window and 0 < \|W\| < 2^24·u
-     - W, exact
-     - S2 rounded once to nearest even
-   * - k ≥ 1, a deep second window and \|W\| ≥ 2^24·u
-     - W rounded to nearest even, with the sign of S2 breaking a tie
-     - W − ``res_o`` rounded once to nearest even
-   * - any other k ≥ 1
-     - S + u/2 rounded to nearest even, but kept in whole units of u below
-       2^24·u (S for S ≥ 0, S + u for S < 0)
-     - (S + u/2) − ``res_o`` under the same rule as ``res_o``
+     - E − ``res_o`` rounded once to nearest even, +0 when it is zero
+   * - E rounds below 2^-1022
+     - a zero of the sign of E
+     - the same zero
+   * - E rounds to 2^1024 or more
+     - an infinity of the sign of E
+     - +0
 
-The second window is 25 bits wider than the adder of the first (``WinW`` plus
-⌈log2 n⌉ + 26 bits for n products) and sums every product modulo its width,
-floored to its own last place u2. Its sign bit sits c + 25 places above a
-reference place, with c = ⌈log2(n + 1)⌉, so that it holds every sum below
-2^(24 + c)·u that the first window hands over. That place is u when the highest product that lost
-bits has the top of its 48-bit field at most c + 26 places below u. The
-window then continues the first one downward, and its sum S2 is E floored
-product by product to u2. When that product lies deeper, the reference is the
-top of its field, and the window holds only what the products lost in the
-first window. In this deep case stage 3 gives every negative product that
-lost bits its carry back, so S is exactly the whole units W that the products
-kept. A nonzero W below 2^24·u is the result, exact, with S2 as its low part,
-because the lost bits stay below a quarter of its ulp. A larger W is rounded
-with the sign of S2 as a signed sticky bit, which tells on which side of W the
-exact sum lies, so ``res_o`` is E rounded once unless products lose bits
-below u2. With W = 0, S2 is E floored to u2.
-With k2 products losing bits below u2, S2 gives the results by the first
-table one level down (k2, S2 and u2 in place of k, S and u), except that a sum
-in its own zero band returns +0 on both outputs. The shared normalizer is as
-wide as the first window's magnitude, so an S2 that reaches above it hands its
-25 lowest bits to the sticky bit. ``res_o`` is still rounded correctly, and
-the low part counts the dropped bits as one more lost product.
+A residual below 2^-1022 is flushed to a zero of its own sign. None of the
+last three cases happens for a screened hit.
 
-In every case a result below 2^-1022 is flushed to a zero of its sign, and
-one that rounds to 2^1024 or more saturates to infinity, with ``res_lo_o``
-zero. Neither happens for a screened hit. A zero sum and an exact ``res_o``
-give a ``res_lo_o`` of +0.
+The accumulator keeps every product at its true distance from the products
+around it, with one exception. Taken in order of exponent sum, a product
+whose top bit lies more than 48 + G places below the top bit of the product
+just ahead of it leaves an empty span of more than G bits, and we close that
+span up to exactly G bits, with G = c + 26 and c = ⌈log2(n + 1)⌉ for n
+products. The products above a closed span still add up exactly, and so do
+those below it, and in the accumulator as in the exact sum everything below
+stays under 2^-26 of the last place of the group just above. That is enough
+for both to round alike. Take the highest group between closed spans whose
+sum T is not zero. If T fits in 24 bits, it is the result, because what lies
+below cannot reach half of its ulp. Otherwise the bits of T decide the
+rounding, except at an exact midpoint, where the sign of everything below
+breaks the tie. Either way the result depends only on T and on that sign,
+and closing the spans changes neither. The residual is T minus the result
+plus everything below, so the same holds for ``res_lo_o``, one group further
+down when T is exact.
 
-This gives the guarantees that the rest of the block relies on, for every
-parameter set (1 to 11 terms, any window from 48 to 96 bits, with or without
-``PowerOfTwoB``):
+Only the exponent sees the closed spans. Each product carries its place in the
+accumulator and its excess, the number of bits closed above it. A leading bit
+takes the excess of the last product, in order, whose top bit lies at most
+c places below it or anywhere above it, because a group's sum can reach c
+places above its first product and never reaches the span above it.
 
-* An exactly zero sum returns +0 on both outputs, however many products lost
-  bits and whether they cancel in pairs or not.
-* With no lost products both outputs are correctly rounded. With one lost
-  product ``res_o`` still is wherever \|E\| is at least 2^24·u.
-* When S is in the zero band, both outputs are correctly rounded if no
-  product loses bits below u2. Otherwise ``res_o`` is within k2·u2 plus half
-  its own ulp of E, and a zero ``res_o`` means \|E\| < k2·u2.
-* Outside the zero band ``res_o`` is within k·u plus half its own ulp of E
-  and never zero. With a second window that is not deep this holds only for
-  \|S\| ≥ 2^(24 + c)·u, which keeps k·u within 2^-24 of \|E\|, and smaller
-  sums follow the zero band's rule. With a deep second window ``res_o`` is
-  correctly rounded unless products lose bits below u2.
-* Two or more products that lose bits just below the first window can
-  together pass a rounding midpoint, so ``res_o`` is then one ulp off the
-  correct rounding, inside the bound above. For example the products
-  1.5·2^30 × 1.25·2^30, −1.5·2^30 × 1.25·2^30, 2^-6, 1.875·2^-31 and twice
-  1.5·2^-35 give 0x1fc800000 in a 96-bit window, where E rounds to
-  0x1fc800001.
+The accumulator has (n − 1)·(48 + G) + 48 bits for the products and c + 1
+bits above them for growth and sign, from 129 bits for two products to 677
+bits for nine. Stage 1 forms the difference of every pair of exponent sums,
+which gives both the order and each product's distance from the one just
+ahead of it, cut to 48 + G. Stage 2 adds these gaps into places and
+excesses. Stage 3 shifts each product to its place, takes the one's
+complement of a negative one over the whole accumulator and compresses every
+row, with the ones of the negative rows in a row of their own. Stage 4 adds
+the two rows and takes the magnitude. Stage 5 counts the leading zeros in
+chunks, picks the excess and takes 24 bits, a guard bit and a sticky bit, and
+stage 6 rounds and packs. The residual is the part of the magnitude below the
+24 bits, negated when ``res_o`` was rounded up, and it is exact, so stage 7
+rounds it once with the excess taken at its own leading bit.
 
-Flooring makes a product and its exact negative sum to −u, so the cross
-product of two equal high and low edges, whose eight products cancel in four
-pairs, comes out as a few units of u below zero. Products that do not pair
-up can do the same whenever their lost parts add up to whole units. The
-first window cannot tell an exact zero from a sum a fraction of a unit away,
-so stage 3 sums both windows side by side and counts the lost products of
-each, and stage 5 picks the window that goes on to the shared normalizer. For
-example, the triangle (2^-110, 0, 0), (2^80, 2^80, 0), (2^81, 2^81, 0) has
-c = (0, 0, −2^-30). The products of the high parts of c_z cancel at 2^161,
-while −2^-29 and 2^-30 lie 190 binades below them. The deep second window
-holds both, so c_z comes out as −2^-30 with no lost bits.
+For example, the triangle (−2^127, −2^127, 0), (3, 2, 0), (2, 1, 0) has the
+exact edges e1 = (2^127 + 3, 2^127 + 2, 0) and e2 = (2^127 + 2, 2^127 + 1, 0),
+held as high and low parts, and c = (0, 0, −1). The eight products of c_z fall
+in three tiers about 127 places apart, so both spans between them are closed.
+The four products of high parts cancel near 2^254, the four of high and low
+parts cancel exactly near 2^128, and the products of the low parts leave
+3 − 4 = −1, which is c_z.
 
 We split the operator this way because the sets of 8 and 9 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The
 cross product components use all four partial products of the high and low
-edges, which is what keeps thin triangles accurate. A single product is rounded by
-``krl_fp_mul``, which gives the same result as a one-term sum without the
-window and can return it after three to six cycles. A sum whose factors b are
-all powers of two (q1 and q2 below) is built with no multipliers. A hit enters each phase at most every two clocks,
-so each operator serves two operations of a hit, selected by the phase bit.
+edges, which is what keeps thin triangles accurate. A single product is
+rounded by ``krl_fp_mul``, which gives the same result as a one-term sum and
+can return it after three to six cycles. A sum whose factors b are all powers
+of two (q1 and q2 below) is built with no multipliers. A hit enters each phase
+at most every two clocks, so each operator serves two operations of a hit,
+selected by the phase bit.
 
 The position phase takes 26 cycles in every build. The attribute phase hands a
 hit to the cone update 17 cycles after it takes it, or 25 with the curvature
@@ -608,9 +579,7 @@ reads the group's level count. The width comes from ``krl_fp_sop`` (two terms,
 one rounding in xf, then ``xf_to_fp32``, which together are the single FP32
 rounding of the width) and the reciprocal of the budget from the gate's own SFU lane,
 and both arrive together. The budget is read as the reciprocal is requested,
-two cycles after acceptance. Two terms round correctly once the window holds a
-whole product, because only the smaller term can lose bits, so the width uses
-the 56-bit window. The product of width and reciprocal becomes a compare key
+two cycles after acceptance. The product of width and reciprocal becomes a compare key
 with the FP32 exponent, and two flags mark a scaled width below or above the
 FP32 range. The group's row of the error table is read eight cycles after
 acceptance, the sixteen strict compares run in parallel and the highest

@@ -1,55 +1,45 @@
-// Stages 2 to 7 of krl_fp_sop: alignment, carry-save sum, normalize, round and low part
+// Stages 1 to 7 of krl_fp_sop: order, place, carry-save sum, normalize, round and low part
 //
-// We take the registered partial products and exponent sums of every term from
-// krl_fp_sop_term, form the exact products and shift each one below the largest
-// exponent in a window of WinW bits, and a second window sums the same products modulo its
-// width, placed just above the bits that the first one drops. Both are compressed and added
-// side by side, and stage 5 passes the second one to the normalizer when the first cancels to
-// its zero band or to a sum too small for its error. When the lost products lie deep, the
-// first sum holds the kept whole units exactly and the sign of the second one breaks a
-// rounding tie. With HasLow set stages 6 and 7 round the residual a second time.
+// We add every exact product into one accumulator in which the products keep their true
+// distances, except that an empty span of more than Gap bits under a product is closed up to
+// exactly Gap bits. Whatever lies below such a span stays far under the last place of whatever
+// lies above it, so the closed-up sum rounds just as the exact one does, and only the exponent
+// has to add back the bits that were closed above its leading bit. With HasLow set, stages 6 and
+// 7 round the residual of that sum once more.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
-    parameter int unsigned WinW = 96,
     parameter bit HasLow = 1'b0
 ) (
-    input  logic                                    clk_i,
-    input  logic [NumTerms-1:0][     Fp32PartW-1:0] part_lo_i,
-    input  logic [NumTerms-1:0][     Fp32PartW-1:0] part_hi_i,
-    input  logic [NumTerms-1:0][     XfExpSumW-1:0] exp_sum_i,
-    input  logic [NumTerms-1:0][Fp32ProdZerosW-1:0] zeros_i,
-    input  logic [NumTerms-1:0]                     sign_i,
-    input  logic [NumTerms-1:0]                     nonzero_i,
-    output xf_t                                     res_o,
-    output xf_t                                     res_lo_o
+    input  logic                               clk_i,
+    input  logic [NumTerms-1:0][   XfExpW-1:0] exp_a_i,
+    input  logic [NumTerms-1:0][   XfExpW-1:0] exp_b_i,
+    input  logic [NumTerms-1:0][Fp32PartW-1:0] part_lo_i,
+    input  logic [NumTerms-1:0][Fp32PartW-1:0] part_hi_i,
+    input  logic [NumTerms-1:0]                sign_i,
+    output xf_t                                res_o,
+    output xf_t                                res_lo_o
 );
 
-  localparam int unsigned ShiftW = $clog2(WinW + 1);
-  localparam int unsigned SumW = WinW + $clog2(NumTerms) + 1;
-  localparam int unsigned AbsW = SumW - 1;
-  localparam int unsigned AbsCountW = $clog2(AbsW + 1);
   localparam int unsigned CountW = $clog2(NumTerms + 1);
+
+  // Products under an empty span of Gap bits add up to less than 2^-26 of the last place above
+  // it, which keeps the rounding of the closed-up sum exact. Span is the largest distance kept
+  // between the top bits of two neighbouring products.
+  localparam int unsigned Gap = CountW + XfMantW + 2;
+  localparam int unsigned Span = Fp32ProdW + Gap;
+  localparam int unsigned SpanW = $clog2(Span + 1);
+  localparam int unsigned MaxPlace = (NumTerms - 1) * Span;
+  localparam int unsigned PlaceW = $clog2(MaxPlace + 2);
+
+  // The accumulator holds the sum's sign and growth above the first product.
+  localparam int unsigned HeadW = CountW + 1;
+  localparam int unsigned FieldW = MaxPlace + Fp32ProdW;
+  localparam int unsigned AccW = HeadW + FieldW;
+  localparam int unsigned MagW = AccW - 1;
+  localparam int unsigned MagCountW = $clog2(MagW + 1);
   localparam int unsigned NumRows = NumTerms + 1;
-  localparam int unsigned NumWindows = 2;
-  localparam int unsigned First = 0;
-  localparam int unsigned Second = 1;
-
-  // The second window reaches Rise bits higher than the first one's adder, so that it also
-  // holds every sum that the first window left below 2^SmallW units. Its sign bit sits
-  // CountW + Rise bits above its reference place.
-  localparam int unsigned Rise = XfMantW + 1;
-  localparam int unsigned SmallW = XfMantW + CountW;
-  localparam int unsigned RowW = SumW + Rise;
-  localparam int unsigned AbsRowW = RowW - 1;
-  localparam int unsigned SpreadW = RowW + Fp32ProdW - 1;
-  localparam int unsigned PlaceW = $clog2(SpreadW);
-  localparam int Lift = int'(CountW) + 1 + int'(WinW) - int'(SumW);
-
-  // Products that lost bits only this far below the first window add up to less than
-  // a quarter ulp of any nonzero whole number of its units.
-  localparam int unsigned DeepGap = CountW + XfMantW + 2;
 
   // Carry-save tree shape: every level turns each group of three rows into two.
   function automatic int unsigned rows_after(int unsigned levels);
@@ -75,361 +65,309 @@ module krl_fp_sop_sum
 
   localparam int unsigned CsaLevels = csa_levels();
 
-  // Stage 2: full products, largest exponents and alignment
-  logic [NumTerms-1:0][Fp32ProdW-1:0] product;
-  logic [NumTerms-1:0] lost;
-  logic [XfExpSumW-1:0] exp_max, exp_lost_max;
-  logic [NumTerms-1:0][XfExpSumW-1:0] shift_full;
-  logic deep;
-  krl_fp_exp_t offset;
-
-  // The largest exponents are picked by comparing all pairs at once to keep the stage short.
-  function automatic logic [XfExpSumW-1:0] largest_exp(logic [NumTerms-1:0][XfExpSumW-1:0] exps,
-                                                       logic [NumTerms-1:0] among);
-    logic [XfExpSumW-1:0] largest;
-    logic                 is_largest;
-    largest = '0;
-    for (int i = 0; i < NumTerms; i++) begin
-      is_largest = among[i];
-      for (int j = 0; j < NumTerms; j++) begin
-        if (among[j] && exps[j] > exps[i]) begin
-          is_largest = 1'b0;
-        end
-      end
-      largest |= is_largest ? exps[i] : '0;
+  // Any bit of a value below a place
+  function automatic logic any_below(logic [MagW-1:0] value, krl_fp_exp_t place);
+    logic [MagW-1:0] mask;
+    if (place <= 0) begin
+      return 1'b0;
     end
-    return largest;
+    mask = ~({MagW{1'b1}} << place[MagCountW-1:0]);
+    if (place >= krl_fp_exp_t'(MagW)) begin
+      mask = '1;
+    end
+    return |(value & mask);
   endfunction
+
+  // Stage 1: order the products by exponent sum beside the multipliers
+  // A product comes after every product with a larger exponent sum and after equal ones with a
+  // lower index. Its gap is the distance from the top bit of the product just ahead of it, cut
+  // to Span. Every pair's difference is formed at once, so that the order and the gaps come from
+  // the same subtraction.
+  logic [NumTerms-1:0] nonzero;
+  logic [NumTerms-1:0][XfExpSumW-1:0] exp_sum;
+  logic [NumTerms-1:0][NumTerms-1:0] ahead;
+  logic [NumTerms-1:0][NumTerms-1:0][SpanW-1:0] pair_gap;
+  logic [NumTerms-1:0][SpanW-1:0] gap;
 
   always_comb begin
     for (int i = 0; i < NumTerms; i++) begin
-      product[i] = Fp32ProdW'(part_lo_i[i]) + (Fp32ProdW'(part_hi_i[i]) << Fp32SplitW);
+      nonzero[i] = exp_a_i[i] != '0 && exp_b_i[i] != '0;
+      exp_sum[i] = nonzero[i] ? XfExpSumW'(exp_a_i[i]) + XfExpSumW'(exp_b_i[i]) : '0;
     end
-    exp_max = largest_exp(exp_sum_i, '1);
+
     for (int i = 0; i < NumTerms; i++) begin
-      shift_full[i] = exp_max - exp_sum_i[i];
-      lost[i] = nonzero_i[i] &&
-          (shift_full[i] > XfExpSumW'(WinW - Fp32ProdW) + XfExpSumW'(zeros_i[i]));
+      for (int j = 0; j < NumTerms; j++) begin
+        logic [XfExpSumW:0] difference;
+        difference = {1'b0, exp_sum[j]} - {1'b0, exp_sum[i]};
+        ahead[i][j] = i != j && nonzero[j] && (!nonzero[i] || (!difference[XfExpSumW]
+            && (difference != '0 || j < i)));
+        pair_gap[i][j] = difference > (XfExpSumW + 1)'(Span) ? SpanW'(Span) : difference[SpanW-1:0];
+      end
     end
 
-    exp_lost_max = largest_exp(exp_sum_i, lost);
+    for (int i = 0; i < NumTerms; i++) begin
+      logic nearest;
+      gap[i] = '0;
+      for (int j = 0; j < NumTerms; j++) begin
+        nearest = ahead[i][j] && nonzero[i];
+        for (int l = 0; l < NumTerms; l++) begin
+          if (ahead[i][l] && ahead[l][j]) begin
+            nearest = 1'b0;
+          end
+        end
+        gap[i] |= nearest ? pair_gap[i][j] : '0;
+      end
+    end
+  end
 
-    // The second window follows the highest lost product once it lies deep, and otherwise
-    // continues the first window downward.
-    deep = (|lost) && (exp_max - exp_lost_max > XfExpSumW'(WinW - 1 + DeepGap));
-    if (deep) begin
-      offset = krl_fp_exp_t'(exp_lost_max) - krl_fp_exp_t'(exp_max) + krl_fp_exp_t'(Lift);
-    end else begin
-      offset = krl_fp_exp_t'(Lift) - krl_fp_exp_t'(WinW);
+  logic [NumTerms-1:0] s1_nonzero_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s1_exp_sum_q;
+  logic [NumTerms-1:0][NumTerms-1:0] s1_ahead_q;
+  logic [NumTerms-1:0][SpanW-1:0] s1_gap_q;
+
+  always_ff @(posedge clk_i) begin
+    s1_nonzero_q <= nonzero;
+    s1_exp_sum_q <= exp_sum;
+    s1_ahead_q   <= ahead;
+    s1_gap_q     <= gap;
+  end
+
+  // Stage 2: full products and places
+  // A product's place is the sum of the gaps from the first product down to it, and its
+  // excess is how many bits were closed up above it.
+  logic [NumTerms-1:0][Fp32ProdW-1:0] product;
+  logic [NumTerms-1:0][PlaceW-1:0] place;
+  logic [NumTerms-1:0][XfExpSumW-1:0] excess;
+  logic [XfExpSumW-1:0] exp_max;
+
+  always_comb begin
+    exp_max = '0;
+    for (int i = 0; i < NumTerms; i++) begin
+      product[i] = '0;
+      if (s1_nonzero_q[i]) begin
+        product[i] = Fp32ProdW'(part_lo_i[i]) + (Fp32ProdW'(part_hi_i[i]) << Fp32SplitW);
+      end
+      if (s1_nonzero_q[i] && s1_ahead_q[i] == '0) begin
+        exp_max = s1_exp_sum_q[i];
+      end
+    end
+
+    for (int i = 0; i < NumTerms; i++) begin
+      place[i] = PlaceW'(s1_gap_q[i]);
+      for (int j = 0; j < NumTerms; j++) begin
+        if (s1_ahead_q[i][j]) begin
+          place[i] += PlaceW'(s1_gap_q[j]);
+        end
+      end
+      excess[i] = exp_max - s1_exp_sum_q[i] - XfExpSumW'(place[i]);
     end
   end
 
   logic [NumTerms-1:0][Fp32ProdW-1:0] s2_product_q;
-  logic [NumTerms-1:0][XfExpSumW-1:0] s2_shift_q;
-  logic [NumTerms-1:0][Fp32ProdZerosW-1:0] s2_zeros_q;
-  logic [NumTerms-1:0] s2_sign_q, s2_nonzero_q, s2_lost_q;
+  logic [NumTerms-1:0][PlaceW-1:0] s2_place_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s2_excess_q;
+  logic [NumTerms-1:0][NumTerms-1:0] s2_ahead_q;
+  logic [NumTerms-1:0] s2_sign_q, s2_nonzero_q;
   logic [XfExpSumW-1:0] s2_exp_max_q;
-  logic s2_deep_q;
-  krl_fp_exp_t s2_offset_q;
 
   always_ff @(posedge clk_i) begin
     s2_product_q <= product;
-    s2_shift_q   <= shift_full;
-    s2_zeros_q   <= zeros_i;
-    s2_sign_q    <= sign_i;
-    s2_nonzero_q <= nonzero_i;
-    s2_lost_q    <= lost;
+    s2_place_q   <= place;
+    s2_excess_q  <= excess;
+    s2_ahead_q   <= s1_ahead_q;
+    s2_sign_q    <= sign_i & s1_nonzero_q;
+    s2_nonzero_q <= s1_nonzero_q;
     s2_exp_max_q <= exp_max;
-    s2_deep_q    <= deep;
-    s2_offset_q  <= offset;
   end
 
   // Stage 3: align, negate and compress
-  // A negative term is added as its one's complement plus one, or plus nothing
-  // when it lost bits below the window. Every term then equals its window value
-  // rounded toward minus infinity, and the sticky bit means slightly more. A deep
-  // negative term lies wholly below the window and gets its one back, so the first
-  // sum holds exactly the whole units that the products kept and has no sticky bit.
-  // The second window drops the bits above its top, which leaves every sum that
-  // fits in it unchanged.
-  logic [RowW-1:0] term_row[NumWindows][NumTerms];
-  logic [NumTerms-1:0] lost_second;
-  logic [CountW-1:0] carry_count[NumWindows], lost_count[NumWindows];
+  // A negative product is added as its one's complement over the whole accumulator, and the
+  // count row adds its one.
+  logic [AccW-1:0] term_row[NumTerms];
+  logic [CountW-1:0] carry_count;
 
   always_comb begin
-    for (int w = 0; w < NumWindows; w++) begin
-      carry_count[w] = '0;
-      lost_count[w]  = '0;
-    end
+    carry_count = '0;
     for (int i = 0; i < NumTerms; i++) begin
-      logic        [  WinW-1:0] aligned;
-      logic        [ShiftW-1:0] shift;
-      logic        [  RowW-1:0] placed;
-      krl_fp_exp_t              place;
-
-      // A zero operand still yields the product of its implicit ones, so its shift saturates.
-      shift = (s2_shift_q[i] >= XfExpSumW'(WinW) || !s2_nonzero_q[i]) ? ShiftW'(WinW)
-          : ShiftW'(s2_shift_q[i]);
-      aligned = {s2_product_q[i], {(WinW - Fp32ProdW) {1'b0}}} >> shift;
-      term_row[First][i] = s2_sign_q[i] ? ~RowW'(aligned) : RowW'(aligned);
-      carry_count[First] += CountW'(s2_sign_q[i] && (!s2_lost_q[i] || s2_deep_q));
-      lost_count[First] += CountW'(s2_lost_q[i]);
-
-      // Product bit 0 lands at place - (Fp32ProdW - 1) of the second window.
-      place = krl_fp_exp_t'(WinW - 1) - s2_offset_q - krl_fp_exp_t'(s2_shift_q[i]);
-      if (!s2_nonzero_q[i] || place < 0 || place >= krl_fp_exp_t'(SpreadW)) begin
-        placed = '0;
-      end else begin
-        placed = RowW'((SpreadW'(s2_product_q[i]) << place[PlaceW-1:0]) >> (Fp32ProdW - 1));
-      end
-      lost_second[i] = s2_nonzero_q[i] &&
-          (place + krl_fp_exp_t'(s2_zeros_q[i]) < krl_fp_exp_t'(Fp32ProdW - 1));
-      term_row[Second][i] = s2_sign_q[i] ? ~placed : placed;
-      carry_count[Second] += CountW'(s2_sign_q[i] && !lost_second[i]);
-      lost_count[Second] += CountW'(lost_second[i]);
+      logic [FieldW-1:0] aligned;
+      aligned = {s2_product_q[i], {MaxPlace{1'b0}}} >> s2_place_q[i];
+      term_row[i] = s2_sign_q[i] ? ~AccW'(aligned) : AccW'(aligned);
+      carry_count += CountW'(s2_sign_q[i]);
     end
   end
 
-  logic [RowW-1:0] s3_row_a_q[NumWindows], s3_row_b_q[NumWindows];
-  logic [NumWindows-1:0] s3_sticky_q;
-  logic [CountW-1:0] s3_lost_count_q[NumWindows];
-  logic [XfExpSumW-1:0] s3_exp_max_q;
-  logic s3_deep_q;
-  krl_fp_exp_t s3_offset_q;
+  logic [AccW-1:0] csa_in[NumRows];
 
-  for (genvar w = 0; w < NumWindows; w++) begin : g_window
-    logic [RowW-1:0] csa_in[NumRows];
+  for (genvar i = 0; i < NumTerms; i++) begin : g_csa_in
+    assign csa_in[i] = term_row[i];
+  end
+  assign csa_in[NumTerms] = AccW'(carry_count);
 
-    for (genvar i = 0; i < NumTerms; i++) begin : g_csa_in
-      assign csa_in[i] = term_row[w][i];
-    end
-    assign csa_in[NumTerms] = RowW'(carry_count[w]);
-
-    for (genvar l = 0; l <= CsaLevels; l++) begin : g_csa_level
-      localparam int unsigned InRows = l == 0 ? NumRows : rows_after(l - 1);
-      localparam int unsigned Groups = l == 0 ? 0 : InRows / 3;
-      localparam int unsigned OutRows = InRows - Groups;
-      logic [RowW-1:0] rows[NumRows];
-      if (l == 0) begin : g_first
-        assign rows = csa_in;
-      end else begin : g_compress
-        for (genvar o = 0; o < NumRows; o++) begin : g_row
-          if (o < 2 * Groups && o % 2 == 0) begin : g_sum
-            assign rows[o] = g_csa_level[l-1].rows[3*(o/2)] ^ g_csa_level[l-1].rows[3*(o/2)+1]
-                           ^ g_csa_level[l-1].rows[3*(o/2)+2];
-          end else if (o < 2 * Groups) begin : g_carry
-            assign rows[o] = {
-              (g_csa_level[l-1].rows[3*(o/2)][RowW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+1][RowW-2:0])
-                  | (g_csa_level[l-1].rows[3*(o/2)][RowW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+2][RowW-2:0])
-                  | (g_csa_level[l-1].rows[3*(o/2)+1][RowW-2:0]
-                  & g_csa_level[l-1].rows[3*(o/2)+2][RowW-2:0]),
-              1'b0
-            };
-          end else if (o < OutRows) begin : g_pass
-            assign rows[o] = g_csa_level[l-1].rows[3*Groups+o-2*Groups];
-          end else begin : g_idle
-            assign rows[o] = '0;
-          end
+  for (genvar l = 0; l <= CsaLevels; l++) begin : g_csa_level
+    localparam int unsigned InRows = l == 0 ? NumRows : rows_after(l - 1);
+    localparam int unsigned Groups = l == 0 ? 0 : InRows / 3;
+    localparam int unsigned OutRows = InRows - Groups;
+    logic [AccW-1:0] rows[NumRows];
+    if (l == 0) begin : g_first
+      assign rows = csa_in;
+    end else begin : g_compress
+      for (genvar o = 0; o < NumRows; o++) begin : g_row
+        if (o < 2 * Groups && o % 2 == 0) begin : g_sum
+          assign rows[o] = g_csa_level[l-1].rows[3*(o/2)] ^ g_csa_level[l-1].rows[3*(o/2)+1]
+                         ^ g_csa_level[l-1].rows[3*(o/2)+2];
+        end else if (o < 2 * Groups) begin : g_carry
+          assign rows[o] = {
+            (g_csa_level[l-1].rows[3*(o/2)][AccW-2:0]
+                & g_csa_level[l-1].rows[3*(o/2)+1][AccW-2:0])
+                | (g_csa_level[l-1].rows[3*(o/2)][AccW-2:0]
+                & g_csa_level[l-1].rows[3*(o/2)+2][AccW-2:0])
+                | (g_csa_level[l-1].rows[3*(o/2)+1][AccW-2:0]
+                & g_csa_level[l-1].rows[3*(o/2)+2][AccW-2:0]),
+            1'b0
+          };
+        end else if (o < OutRows) begin : g_pass
+          assign rows[o] = g_csa_level[l-1].rows[3*Groups+o-2*Groups];
+        end else begin : g_idle
+          assign rows[o] = '0;
         end
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      s3_row_a_q[w] <= g_csa_level[CsaLevels].rows[0];
-      s3_row_b_q[w] <= g_csa_level[CsaLevels].rows[1];
-      s3_lost_count_q[w] <= lost_count[w];
-    end
   end
 
+  logic [AccW-1:0] s3_row_a_q, s3_row_b_q;
+  logic [NumTerms-1:0][PlaceW-1:0] s3_place_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s3_excess_q;
+  logic [NumTerms-1:0][NumTerms-1:0] s3_ahead_q;
+  logic [NumTerms-1:0] s3_nonzero_q;
+  logic [XfExpSumW-1:0] s3_exp_max_q;
+
   always_ff @(posedge clk_i) begin
-    s3_sticky_q <= {|lost_second, |s2_lost_q && !s2_deep_q};
+    s3_row_a_q   <= g_csa_level[CsaLevels].rows[0];
+    s3_row_b_q   <= g_csa_level[CsaLevels].rows[1];
+    s3_place_q   <= s2_place_q;
+    s3_excess_q  <= s2_excess_q;
+    s3_ahead_q   <= s2_ahead_q;
+    s3_nonzero_q <= s2_nonzero_q;
     s3_exp_max_q <= s2_exp_max_q;
-    s3_deep_q <= s2_deep_q;
-    s3_offset_q <= s2_offset_q;
   end
 
-  // Stage 4: carry-propagate adds and magnitudes
-  // A negative sum with a sticky bit has a magnitude just below its negation, so
-  // the one's complement is taken instead of the two's complement. The first window
-  // uses only the low SumW bits of its rows.
-  logic [RowW-1:0] sum_pos[NumWindows];
-  logic [AbsRowW-1:0] mag_pos[NumWindows], mag_floor[NumWindows], mag_neg[NumWindows];
-  logic [NumWindows-1:0] negative;
+  // Stage 4: carry-propagate adds and magnitude
+  logic [AccW-1:0] sum_pos;
+  logic [MagW-1:0] sum_neg;
+  logic negative;
 
   always_comb begin
-    for (int w = 0; w < NumWindows; w++) begin
-      sum_pos[w]   = s3_row_a_q[w] + s3_row_b_q[w];
-      mag_pos[w]   = sum_pos[w][AbsRowW-1:0];
-      mag_floor[w] = ~sum_pos[w][AbsRowW-1:0];
-      mag_neg[w]   = AbsRowW'(~s3_row_a_q[w] + ~s3_row_b_q[w] + RowW'(2));
-    end
-    negative[First] = sum_pos[First][SumW-1];
-    negative[Second] = sum_pos[Second][RowW-1];
-    mag_pos[First][AbsRowW-1:AbsW] = '0;
-    mag_floor[First][AbsRowW-1:AbsW] = '0;
-    mag_neg[First][AbsRowW-1:AbsW] = '0;
+    sum_pos  = s3_row_a_q + s3_row_b_q;
+    sum_neg  = MagW'(~s3_row_a_q + ~s3_row_b_q + AccW'(2));
+    negative = sum_pos[AccW-1];
   end
 
-  logic [AbsRowW-1:0] s4_mag_q[NumWindows];
-  logic [NumWindows-1:0] s4_sign_q, s4_sticky_q;
-  logic [CountW-1:0] s4_zero_span_q[NumWindows];
+  logic [MagW-1:0] s4_mag_q;
+  logic s4_sign_q;
+  logic [NumTerms-1:0][PlaceW-1:0] s4_place_q;
+  logic [NumTerms-1:0][XfExpSumW-1:0] s4_excess_q;
+  logic [NumTerms-1:0][NumTerms-1:0] s4_ahead_q;
+  logic [NumTerms-1:0] s4_nonzero_q;
   logic [XfExpSumW-1:0] s4_exp_max_q;
-  logic s4_deep_q;
-  krl_fp_exp_t s4_offset_q;
 
   always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NumWindows; w++) begin
-      if (!negative[w]) begin
-        s4_mag_q[w] <= mag_pos[w];
-      end else if (s3_sticky_q[w]) begin
-        s4_mag_q[w] <= mag_floor[w];
-      end else begin
-        s4_mag_q[w] <= mag_neg[w];
-      end
-      s4_zero_span_q[w] <= s3_lost_count_q[w] - CountW'(1);
-    end
-    s4_sign_q <= negative;
-    s4_sticky_q <= s3_sticky_q;
+    s4_mag_q     <= negative ? sum_neg : sum_pos[MagW-1:0];
+    s4_sign_q    <= negative;
+    s4_place_q   <= s3_place_q;
+    s4_excess_q  <= s3_excess_q;
+    s4_ahead_q   <= s3_ahead_q;
+    s4_nonzero_q <= s3_nonzero_q;
     s4_exp_max_q <= s3_exp_max_q;
-    s4_deep_q <= s3_deep_q;
-    s4_offset_q <= s3_offset_q;
   end
 
-  // Stage 5: zero bands, choice of window and normalize
-  // Each product that lost bits was floored, so k of them leave the exact sum up to k window
-  // units above the window sum. A negative window sum within k - 1 units of zero can thus
-  // hide an exact zero, and every such sum is in the zero band. A magnitude of 0 already
-  // covers the sums 0 and -1. Outside the band a first sum below 2^SmallW units is still
-  // too close to its error of up to NumTerms units, so a shallow second window takes over.
-  // A deep first sum is exact, and the second window takes it below 2^XfMantW units, where
-  // it is the result itself.
-  logic [NumWindows-1:0] near_zero, in_band;
-  logic shallow, deep_small, cancel;
+  // Stage 5: normalize and find the exponent
+  // The products that reach the leading bit, or lie at most CountW places under it, form a run
+  // from the first one in order, and the excess of the last of them is what was closed up above
+  // the leading bit. A count of zero is CountW places above the first product's top bit.
+  logic [MagCountW-1:0] mag_zeros;
+  logic [MagW-1:0] norm;
+  logic [NumTerms-1:0] covered, last;
+  logic [XfExpSumW-1:0] excess_sel;
+  krl_fp_exp_t norm_exp, guard_place;
 
-  always_comb begin
-    for (int w = 0; w < NumWindows; w++) begin
-      near_zero[w] = s4_sign_q[w] && s4_sticky_q[w] && s4_mag_q[w][AbsRowW-1:CountW] == '0
-          && s4_mag_q[w][CountW-1:0] < s4_zero_span_q[w];
-      in_band[w] = s4_mag_q[w] == '0 || near_zero[w];
-    end
-    shallow = !s4_deep_q && s4_mag_q[First][AbsRowW-1:SmallW] == '0;
-    deep_small = s4_deep_q && s4_mag_q[First][AbsRowW-1:XfMantW] == '0;
-    cancel = (s4_sticky_q[First] || s4_deep_q) && (in_band[First] || shallow || deep_small);
-  end
+  // The count is taken per chunk and then from the first chunk that is not zero, because a
+  // single tree of this width exceeds the synthesis front end's loop limit.
+  localparam int unsigned ChunkW = MagW > 256 ? 64 : 16;
+  localparam int unsigned ChunkCountW = $clog2(ChunkW + 1);
+  localparam int unsigned MagChunks = (MagW + ChunkW - 1) / ChunkW;
+  logic [MagChunks*ChunkW-1:0] mag_padded;
+  logic [MagChunks-1:0] mag_chunk_set;
+  logic [MagChunks-1:0][ChunkCountW-1:0] mag_chunk_zeros;
+  logic [$clog2(MagChunks+1)-1:0] mag_first;
 
-  // The window is chosen before the normalizer, so that both share it. A second sum that
-  // reaches above the first adder's width gives up its low Rise bits to the sticky bit.
-  logic [AbsW-1:0] chosen_mag, norm;
-  logic [AbsCountW-1:0] mag_zeros;
-  logic second_high, second_sticky;
-  krl_fp_exp_t norm_exp;
+  assign mag_padded = {s4_mag_q, {(MagChunks * ChunkW - MagW) {1'b0}}};
 
-  always_comb begin
-    second_high   = s4_mag_q[Second][AbsRowW-1:AbsW] != '0;
-    second_sticky = s4_sticky_q[Second] || (second_high && s4_mag_q[Second][Rise-1:0] != '0);
-    if (!cancel) begin
-      chosen_mag = AbsW'(s4_mag_q[First]);
-    end else if (second_high) begin
-      chosen_mag = s4_mag_q[Second][AbsRowW-1:Rise];
-    end else begin
-      chosen_mag = AbsW'(s4_mag_q[Second]);
-    end
+  for (genvar c = 0; c < MagChunks; c++) begin : g_mag_chunk
+    assign mag_chunk_set[MagChunks-1-c] = mag_padded[(MagChunks-c)*ChunkW-1-:ChunkW] != '0;
+
+    krl_fp_lzc #(
+        .Width(ChunkW)
+    ) u_lzc (
+        .in_i   (mag_padded[(MagChunks-c)*ChunkW-1-:ChunkW]),
+        .count_o(mag_chunk_zeros[c])
+    );
   end
 
   krl_fp_lzc #(
-      .Width(AbsW)
-  ) u_mag_lzc (
-      .in_i   (chosen_mag),
-      .count_o(mag_zeros)
+      .Width(MagChunks)
+  ) u_mag_first (
+      .in_i   (mag_chunk_set),
+      .count_o(mag_first)
   );
 
-  // Bit 0 of a window anchored at exponent sum e weighs
-  // 2^(e - WinW - 2 * XfBias - 2 * XfFracW + Fp32ProdW).
-  always_comb begin
-    norm = chosen_mag << mag_zeros;
-    norm_exp = krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(AbsW - 1) - krl_fp_exp_t'(mag_zeros)
-             - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias) + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
-    if (cancel) begin
-      norm_exp += s4_offset_q;
-    end
-    if (cancel && second_high) begin
-      norm_exp += krl_fp_exp_t'(Rise);
-    end
-  end
-
-  // A deep second window holds only the lost bits, and the first sum holds the whole units.
-  // A nonzero first sum below 2^XfMantW units is the result, because the lost bits stay below
-  // a quarter of its ulp, and the second window's sum becomes the low part. A larger one is
-  // rounded instead, and the sign of the second sum tells on which side of it the exact value
-  // lies.
-  logic [XfMantW-1:0] whole_mag;
-  logic [$clog2(XfMantW+1)-1:0] whole_zeros;
-  logic use_whole, lost_above, lost_below;
-
-  krl_fp_lzc #(
-      .Width(XfMantW)
-  ) u_whole_lzc (
-      .in_i   (whole_mag),
-      .count_o(whole_zeros)
-  );
+  assign mag_zeros = MagCountW'({mag_first, mag_chunk_zeros[mag_first][ChunkCountW-2:0]});
 
   always_comb begin
-    whole_mag  = s4_mag_q[First][XfMantW-1:0];
-    use_whole  = deep_small && whole_mag != '0;
-    lost_above = s4_deep_q && !in_band[Second] && s4_sign_q[Second] == s4_sign_q[First];
-    lost_below = s4_deep_q && !in_band[Second] && s4_sign_q[Second] != s4_sign_q[First];
+    for (int i = 0; i < NumTerms; i++) begin
+      covered[i] = s4_nonzero_q[i] && MagCountW'(s4_place_q[i]) <= mag_zeros;
+    end
+    excess_sel = '0;
+    for (int i = 0; i < NumTerms; i++) begin
+      last[i] = covered[i];
+      for (int j = 0; j < NumTerms; j++) begin
+        if (covered[j] && s4_ahead_q[j][i]) begin
+          last[i] = 1'b0;
+        end
+      end
+      excess_sel |= last[i] ? s4_excess_q[i] : '0;
+    end
+
+    // The first product's top bit weighs 2^(exp_max - 2045).
+    norm = s4_mag_q << mag_zeros;
+    norm_exp = krl_fp_exp_t'(s4_exp_max_q) - krl_fp_exp_t'(XfBias - 1) + krl_fp_exp_t'(CountW)
+             - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(excess_sel);
+    guard_place = krl_fp_exp_t'(MagW - 1 - XfMantW) - krl_fp_exp_t'(mag_zeros);
   end
 
-  logic [AbsW-1:0] s5_norm_q;
-  krl_fp_exp_t s5_exp_q, s5_whole_exp_q;
-  logic s5_sign_q, s5_sticky_q, s5_below_q, s5_zero_q;
-  logic [XfMantW-1:0] s5_whole_mant_q;
-  logic s5_whole_q, s5_whole_sign_q;
+  logic [XfMantW-1:0] s5_mant_q;
+  logic s5_guard_q, s5_sticky_q, s5_sign_q, s5_zero_q;
+  krl_fp_exp_t s5_exp_q;
 
   always_ff @(posedge clk_i) begin
-    s5_norm_q <= norm;
-    s5_exp_q  <= norm_exp;
-    if (cancel) begin
-      s5_sign_q   <= s4_sign_q[Second];
-      s5_sticky_q <= second_sticky;
-      s5_below_q  <= 1'b0;
-      s5_zero_q   <= in_band[Second] && !use_whole;
-    end else begin
-      s5_sign_q   <= s4_sign_q[First];
-      s5_sticky_q <= s4_sticky_q[First] || lost_above;
-      s5_below_q  <= lost_below;
-      s5_zero_q   <= in_band[First];
-    end
-    s5_whole_q <= use_whole;
-    s5_whole_sign_q <= s4_sign_q[First];
-    s5_whole_mant_q <= whole_mag << whole_zeros;
-    s5_whole_exp_q <= krl_fp_exp_t'(s4_exp_max_q) + krl_fp_exp_t'(XfMantW - 1)
-                    - krl_fp_exp_t'(whole_zeros)
-                    - krl_fp_exp_t'(WinW) - krl_fp_exp_t'(XfBias)
-                    + krl_fp_exp_t'(Fp32ProdW - 2 * XfFracW);
+    s5_mant_q   <= norm[MagW-1-:XfMantW];
+    s5_guard_q  <= norm[MagW-1-XfMantW];
+    s5_sticky_q <= any_below(s4_mag_q, guard_place);
+    s5_sign_q   <= s4_sign_q;
+    s5_zero_q   <= s4_mag_q == '0;
+    s5_exp_q    <= norm_exp;
   end
 
   // Stage 6: round and pack
-  // A value just below an exact midpoint is passed on as a sticky bit without its guard.
   logic [XfMantW-1:0] mant;
-  logic guard, sticky, rest;
+  logic guard, sticky;
   xf_t rounded, result;
 
   always_comb begin
-    mant = s5_norm_q[AbsW-1-:XfMantW];
-    rest = |s5_norm_q[AbsW-2-XfMantW:0];
-    guard = s5_norm_q[AbsW-1-XfMantW] && (rest || !s5_below_q);
-    sticky = rest || s5_sticky_q || s5_below_q;
+    mant    = s5_mant_q;
+    guard   = s5_guard_q;
+    sticky  = s5_sticky_q;
     rounded = xf_round_pack(s5_sign_q, s5_exp_q, mant, guard, sticky);
-    if (s5_whole_q) begin
-      result = xf_round_pack(s5_whole_sign_q, s5_whole_exp_q, s5_whole_mant_q, 1'b0, 1'b0);
-    end else if (s5_zero_q) begin
-      result = '0;
-    end else begin
-      result = rounded;
-    end
+    result  = s5_zero_q ? '0 : rounded;
   end
 
   always_ff @(posedge clk_i) begin
@@ -437,87 +375,142 @@ module krl_fp_sop_sum
   end
 
   // Stages 6 and 7: low part
-  // The residual is the part that rounding dropped, negated when the mantissa was rounded up.
-  // Lost bits make a rounded-up residual slightly smaller than that negation, so we take the
-  // one's complement with the bits below the window's last place cleared. That keeps the
-  // residual in whole window units, as the sum itself is.
+  // The residual is what rounding dropped, negated when the mantissa was rounded up. Its
+  // exponent takes the excess at its own leading bit, which can lie below another closed span.
   if (HasLow) begin : g_low
-    localparam int unsigned LowW = AbsW - XfMantW;
+    localparam int unsigned LowW = MagW - XfMantW;
     localparam int unsigned LowCountW = $clog2(LowW + 1);
     localparam int unsigned RoundW = LowW + 2;
 
-    logic [LowW-1:0] s5_fraction_q;
-    logic s5_second_zero_q;
+    // The residual's leading-zero count is MantW + mag_zeros more than its own count.
+    logic [LowW-1:0] s5_below_q;
+    logic [NumTerms-1:0][PlaceW-1:0] s5_place_q;
+    logic [NumTerms-1:0][XfExpSumW-1:0] s5_excess_q;
+    logic [NumTerms-1:0][NumTerms-1:0] s5_ahead_q;
+    logic [NumTerms-1:0] s5_nonzero_q;
+    krl_fp_exp_t s5_low_exp_q;
+    krl_fp_exp_t s5_low_zeros_q;
 
     always_ff @(posedge clk_i) begin
-      s5_fraction_q <= ~(LowW'('1) << mag_zeros);
-      s5_second_zero_q <= in_band[Second];
+      s5_below_q <= norm[LowW-1:0];
+      s5_place_q <= s4_place_q;
+      s5_excess_q <= s4_excess_q;
+      s5_ahead_q <= s4_ahead_q;
+      s5_nonzero_q <= s4_nonzero_q;
+      s5_low_exp_q   <= krl_fp_exp_t'(s4_exp_max_q) - krl_fp_exp_t'(XfBias - 1)
+                      + krl_fp_exp_t'(CountW) - krl_fp_exp_t'(mag_zeros) - krl_fp_exp_t'(XfMantW);
+      s5_low_zeros_q <= krl_fp_exp_t'(mag_zeros) + krl_fp_exp_t'(XfMantW);
     end
 
-    logic [LowW-1:0] below, residual;
+    logic [LowW-1:0] residual;
     logic round_up;
     logic [LowCountW-1:0] residual_zeros;
-    xf_t second;
+    logic [NumTerms-1:0][PlaceW+1:0] low_place;
 
     always_comb begin
-      below    = s5_norm_q[LowW-1:0];
       round_up = guard && (sticky || mant[0]);
-      if (!round_up) begin
-        residual = below;
-      end else if (s5_sticky_q) begin
-        residual = ~(below | s5_fraction_q);
-      end else begin
-        residual = -below;
+      residual = round_up ? -s5_below_q : s5_below_q;
+      for (int i = 0; i < NumTerms; i++) begin
+        low_place[i] = (PlaceW + 2)'(krl_fp_exp_t'(s5_place_q[i]) - s5_low_zeros_q);
       end
-      second = s5_second_zero_q ? '0 : rounded;
+    end
+
+    localparam int unsigned LowChunkW = LowW > 256 ? 64 : 16;
+    localparam int unsigned LowChunkCountW = $clog2(LowChunkW + 1);
+    localparam int unsigned LowChunks = (LowW + LowChunkW - 1) / LowChunkW;
+    logic [LowChunks*LowChunkW-1:0] residual_padded;
+    logic [LowChunks-1:0] residual_chunk_set;
+    logic [LowChunks-1:0][LowChunkCountW-1:0] residual_chunk_zeros;
+    logic [$clog2(LowChunks+1)-1:0] residual_first;
+
+    assign residual_padded = {residual, {(LowChunks * LowChunkW - LowW) {1'b0}}};
+
+    for (genvar c = 0; c < LowChunks; c++) begin : g_residual_chunk
+      assign residual_chunk_set[LowChunks-1-c] =
+          residual_padded[(LowChunks-c)*LowChunkW-1-:LowChunkW] != '0;
+
+      krl_fp_lzc #(
+          .Width(LowChunkW)
+      ) u_lzc (
+          .in_i   (residual_padded[(LowChunks-c)*LowChunkW-1-:LowChunkW]),
+          .count_o(residual_chunk_zeros[c])
+      );
     end
 
     krl_fp_lzc #(
-        .Width(LowW)
-    ) u_residual_lzc (
-        .in_i   (residual),
-        .count_o(residual_zeros)
+        .Width(LowChunks)
+    ) u_residual_first (
+        .in_i   (residual_chunk_set),
+        .count_o(residual_first)
     );
 
+    assign residual_zeros = LowCountW'({
+      residual_first, residual_chunk_zeros[residual_first][LowChunkCountW-2:0]
+    });
+
+    // A product whose top lies above the residual's top place is covered whatever its count.
     logic [LowW-1:0] s6_residual_q;
     logic [LowCountW-1:0] s6_zeros_q;
+    logic [NumTerms-1:0] s6_above_q;
+    logic [NumTerms-1:0][PlaceW+1:0] s6_place_q;
+    logic [NumTerms-1:0][XfExpSumW-1:0] s6_excess_q;
+    logic [NumTerms-1:0][NumTerms-1:0] s6_ahead_q;
+    logic [NumTerms-1:0] s6_nonzero_q;
     krl_fp_exp_t s6_exp_q;
-    logic s6_sign_q, s6_sticky_q, s6_whole_q;
-    xf_t s6_second_q;
+    logic s6_sign_q;
 
     always_ff @(posedge clk_i) begin
       s6_residual_q <= residual;
       s6_zeros_q    <= residual_zeros;
-      s6_exp_q      <= s5_exp_q - krl_fp_exp_t'(XfMantW);
-      s6_sign_q     <= s5_sign_q ^ round_up;
-      s6_sticky_q   <= s5_sticky_q;
-      s6_whole_q    <= s5_whole_q;
-      s6_second_q   <= second;
+      for (int i = 0; i < NumTerms; i++) begin
+        s6_above_q[i] <= krl_fp_exp_t'(s5_place_q[i]) <= s5_low_zeros_q;
+      end
+      s6_place_q   <= low_place;
+      s6_excess_q  <= s5_excess_q;
+      s6_ahead_q   <= s5_ahead_q;
+      s6_nonzero_q <= s5_nonzero_q;
+      s6_exp_q     <= s5_low_exp_q;
+      s6_sign_q    <= s5_sign_q ^ round_up;
     end
 
     // A zero or flushed sum passes its own signed zero, and an infinite one gives zero.
     logic [RoundW-1:0] low_norm;
+    logic [NumTerms-1:0] low_covered, low_last;
+    logic [XfExpSumW-1:0] low_excess;
     logic [XfExpW-1:0] res_exp;
     xf_t low;
 
     always_comb begin
+      for (int i = 0; i < NumTerms; i++) begin
+        low_covered[i] = s6_nonzero_q[i]
+            && (s6_above_q[i] || LowCountW'(s6_place_q[i]) <= s6_zeros_q);
+      end
+      low_excess = '0;
+      for (int i = 0; i < NumTerms; i++) begin
+        low_last[i] = low_covered[i];
+        for (int j = 0; j < NumTerms; j++) begin
+          if (low_covered[j] && s6_ahead_q[j][i]) begin
+            low_last[i] = 1'b0;
+          end
+        end
+        low_excess |= low_last[i] ? s6_excess_q[i] : '0;
+      end
+
       low_norm = {s6_residual_q, 2'b00} << s6_zeros_q;
       res_exp  = res_o[XfFracW+:XfExpW];
       if (res_exp == '0) begin
         low = res_o;
       end else if (res_exp == XfExpMax) begin
         low = '0;
-      end else if (s6_whole_q) begin
-        low = s6_second_q;
       end else if (s6_residual_q == '0) begin
         low = '0;
       end else begin
         low = xf_round_pack(
           s6_sign_q,
-          s6_exp_q - krl_fp_exp_t'(s6_zeros_q),
+          s6_exp_q - krl_fp_exp_t'(s6_zeros_q) - krl_fp_exp_t'(low_excess),
           low_norm[RoundW-1-:XfMantW],
           low_norm[RoundW-1-XfMantW],
-          (|low_norm[RoundW-2-XfMantW:0]) || s6_sticky_q
+          |low_norm[RoundW-2-XfMantW:0]
         );
       end
     end
@@ -529,8 +522,10 @@ module krl_fp_sop_sum
     assign res_lo_o = '0;
   end
 
-  if (WinW < Fp32ProdW) begin : g_bad_window
-    $error("krl_fp_sop_sum window must hold a full product");
-  end
+`ifndef SYNTHESIS
+  // The exponent takes the excess of exactly one product, or of none for a zero sum.
+  last_onehot_a :
+  assert property (@(posedge clk_i) $onehot0(last));
+`endif
 
 endmodule

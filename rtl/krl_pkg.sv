@@ -105,7 +105,6 @@ package krl_pkg;
   localparam int unsigned Fp32ProdW = 2 * Fp32MantW;
   localparam int unsigned Fp32SplitW = Fp32MantW / 2;
   localparam int unsigned Fp32PartW = Fp32MantW + Fp32SplitW;
-  localparam int unsigned Fp32ProdZerosW = $clog2(Fp32ProdW);
 
   typedef logic [Fp32W-1:0] fp32_t;
 
