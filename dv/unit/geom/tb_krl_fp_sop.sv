@@ -5,10 +5,11 @@ module tb_krl_fp_sop;
   localparam int unsigned NumSets = 16;
   localparam int unsigned SopLat = 6;
   localparam longint unsigned NumCycles = 40000;
-  localparam int unsigned SetTerms[16] = '{2, 3, 4, 4, 5, 8, 9, 9, 11, 1, 1, 11, 6, 7, 10, 8};
-  localparam int SetWin[16] = '{56, 64, 96, 96, 96, 96, 48, 96, 96, 48, 96, 48, 72, 50, 88, 96};
-  localparam bit SetPowerOfTwo[16] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
-  localparam bit SetHasLow[16] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+  // Sets 0 to 9 are the ones that the design instantiates, and 10 to 15 other sizes.
+  localparam int unsigned SetTerms[16] = '{2, 3, 4, 3, 5, 8, 9, 9, 6, 6, 1, 11, 7, 10, 8, 2};
+  localparam int SetWin[16] = '{56, 64, 96, 96, 96, 96, 48, 96, 96, 96, 48, 48, 50, 88, 96, 96};
+  localparam bit SetPowerOfTwo[16] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
+  localparam bit SetHasLow[16] = '{0, 0, 1, 0, 0, 0, 0, 1, 1, 0, 1, 1, 1, 1, 1, 1};
 
   // Two equal edges of a huge triangle whose third vertex is tiny, as FP32 words
   localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
@@ -140,9 +141,9 @@ module tb_krl_fp_sop;
     ops_a = '{a, b};
     ops_b = '{One, One};
     ops_neg = '{1'b0, 1'b1};
-    m = sop_model(ops_a, ops_b, ops_neg, 96);
-    hi = m.exact_res;
-    lo = m.exact_lo;
+    m = sop_model(ops_a, ops_b, ops_neg);
+    hi = m.res;
+    lo = m.res_lo;
   endfunction
 
   // Cross-product component from high and low edge pairs: p q - r s over all four parts,
@@ -164,7 +165,7 @@ module tb_krl_fp_sop;
       v.neg[i] = eight_neg[i];
     end
     if (low) begin
-      m = sop_model(eight_a, eight_b, eight_neg, 96);
+      m = sop_model(eight_a, eight_b, eight_neg);
       v.a[8] = m.res;
       v.b[8] = One;
       v.neg[8] = 1'b1;
@@ -243,21 +244,93 @@ module tb_krl_fp_sop;
     return v;
   endfunction
 
-  // Directed lists, placed against the set's window. A large pair L - L fixes the window, so
-  // its last place is 2^(62 - WinW), and the small products that follow lie across or below
-  // it. Index 0 to 5 are cross products of two equal edges, 6 to 13 the small groups, 14 to
-  // 18 the ends of the exponent range, 19 to 27 the cross products of the two triangles
-  // that cancel in the window, and from 28 on lost products at many depths under L - L,
-  // without and with whole units kept in the window, sums in the zero band of the second
-  // window, and after them the UV areas, c_z of the thin triangles and two lost products
-  // that pass a rounding midpoint together. A list that does not fit the set comes back
-  // with kind -1.
+  // Directed lists. A large pair L - L near 2^60 comes first, and u = 2^(62 - WinW) is a
+  // reference place under it, from the set's window width, across and below which the small
+  // products that follow lie. Index 0 to 5 are cross products of two equal edges, 6 to 13 the
+  // small groups, 14 to 18 the ends of the exponent range, 19 to 27 the cross products of two
+  // triangles whose high parts cancel, and from 28 on products at many depths under L - L,
+  // alone, in pairs and under whole units near u, then the UV areas, c_z of the thin
+  // triangles, two small products that pass a rounding midpoint together, the triangles of
+  // three cancelling tiers and the rounding ties broken far below. A list that does not fit
+  // the set comes back with kind -1.
   localparam int NumDepths = 14;
   localparam int Depths[NumDepths] = '{1, 2, 20, 28, 29, 30, 31, 32, 40, 60, 100, 200, 500, 1500};
   localparam int DepthBase = 28;
   localparam int AreaBase = DepthBase + 2 * NumDepths + 3;
   localparam int ThinBase = AreaBase + NumAreas;
-  localparam int unsigned NumDirected = ThinBase + 3;
+  localparam int HmBase = ThinBase + 3;
+  localparam int TieBase = HmBase + 72;
+  localparam int unsigned NumDirected = TieBase + 10;
+
+  // Triangles (-H, -H), (3m, 2m), (2m, m) in the plane z = 0 or x = 0, whose cross-product
+  // component -m^2 is left when the products of the high edge parts cancel and those of high
+  // and low parts cancel too, at H = 2^PairH and m = 2^PairM
+  localparam int NumPairs = 9;
+  localparam int PairH[NumPairs] = '{127, 127, 127, 120, 120, 110, 110, 100, 100};
+  localparam int PairM[NumPairs] = '{0, -8, -20, -6, -16, -16, -24, -26, -30};
+
+  function automatic logic [31:0] fp32_of(bit sign, int exponent, logic [22:0] frac);
+    return {sign, 8'(exponent + 127), frac};
+  endfunction
+
+  // Index bits from the bottom: pair (0 to 8), plane, sign flip, low part subtracted
+  function automatic vector_t hm_case(vector_t v, int index);
+    /* verilator no_inline_task */
+    logic [2:0][31:0] p[3];
+    logic [31:0] coord[3][2];
+    int pair, h, m, first;
+    bit plane, flip, low;
+    pair     = index % NumPairs;
+    plane    = 1'((index / NumPairs) % 2);
+    flip     = 1'((index / NumPairs / 2) % 2);
+    low      = 1'(index / NumPairs / 4);
+    h        = PairH[pair];
+    m        = PairM[pair];
+    coord[0] = '{fp32_of(1'b1, h, 23'h0), fp32_of(1'b1, h, 23'h0)};
+    coord[1] = '{fp32_of(1'b0, m + 1, 23'h40_0000), fp32_of(1'b0, m + 1, 23'h0)};
+    coord[2] = '{fp32_of(1'b0, m + 1, 23'h0), fp32_of(1'b0, m, 23'h0)};
+    first    = plane ? 1 : 0;
+    for (int k = 0; k < 3; k++) begin
+      p[k] = '0;
+      p[k][first] = coord[k][0];
+      p[k][first+1] = coord[k][1];
+      for (int c = 0; c < 3; c++) p[k][c][31] ^= flip;
+    end
+    return triangle_case(v, p[0], p[1], p[2], plane ? 0 : 2, low);
+  endfunction
+
+  // Exact rounding ties broken far below: a cancelled pair at 2^300, a value halfway between
+  // two results at 2^0, now and then a cancelled pair at 2^-200, and a product near 2^-600 of
+  // either sign. The last two lists tie the residual instead, at 2^-300 under a result of 1.
+  function automatic vector_t tie_case(vector_t v, int index);
+    /* verilator no_inline_task */
+    int k;
+    bit tiny_sign, middle, odd;
+    v = set_product(v, 0, 1'b0, 300, 23'h01_2345);
+    v = set_product(v, 1, 1'b1, 300, 23'h01_2345);
+    if (index >= 8) begin
+      v = set_product(v, 2, 1'b0, 0, 23'h0);
+      v = set_product(v, 3, 1'b0, -100, 23'h65_4321);
+      v = set_product(v, 4, 1'b1, -100, 23'h65_4321);
+      v = set_product(v, 5, 1'b0, -300, 23'h0);
+      v = set_product(v, 6, 1'b0, -324, 23'h0);
+      v = set_product(v, 7, index == 9, -700, 23'h2a_aaaa);
+      return v;
+    end
+    tiny_sign = index[0];
+    middle = index[1];
+    odd = index[2];
+    v = set_product(v, 2, 1'b0, 0, odd ? 23'h1 : 23'h0);
+    v = set_product(v, 3, 1'b0, -24, 23'h0);
+    k = 4;
+    if (middle) begin
+      v = set_product(v, 4, 1'b0, -200, 23'h65_4321);
+      v = set_product(v, 5, 1'b1, -200, 23'h65_4321);
+      k = 6;
+    end
+    v = set_product(v, k, tiny_sign, -600, 23'h2a_aaaa);
+    return v;
+  endfunction
 
   // A product of about 2^exponent with the given fraction, split over a and b
   function automatic vector_t set_product(vector_t v, int i, bit sign, int exponent,
@@ -288,6 +361,21 @@ module tb_krl_fp_sop;
         v = triangle_case(v, PowerVertex0, PowerVertex1, PowerVertex2, index == 27 ? 0 : 2,
                           index == 26);
       end
+      v.kind = 100 + index;
+      return v;
+    end
+    if (index >= TieBase) begin
+      if (terms < (index >= TieBase + 8 ? 8 : index - TieBase >= 2 && index - TieBase < 4
+          || index - TieBase >= 6 ? 7 : 5)) begin
+        return v;
+      end
+      v = tie_case(v, index - TieBase);
+      v.kind = 100 + index;
+      return v;
+    end
+    if (index >= HmBase) begin
+      if (terms < (index - HmBase >= 36 ? 9 : 8)) return v;
+      v = hm_case(v, index - HmBase);
       v.kind = 100 + index;
       return v;
     end
@@ -508,15 +596,99 @@ module tb_krl_fp_sop;
     return v;
   endfunction
 
+  // One product of about 2^exponent, with b a power of two when the set needs it
+  function automatic vector_t tier_product(vector_t v, int i, int exponent, bit power_b);
+    /* verilator no_inline_task */
+    int half;
+    half = exponent / 2 + int'($urandom_range(0, 6)) - 3;
+    v.a[i] = make_fp(1'($urandom), half, 23'($urandom));
+    v.b[i] = make_fp(1'($urandom), exponent - half, power_b ? 23'h0 : 23'($urandom));
+    v.neg[i] = 1'($urandom);
+    if ($urandom_range(0, 3) == 0) v.a[i][22:0] = v.a[i][22:0] & ~23'((1 << 12) - 1);
+    return v;
+  endfunction
+
+  // Tiers of products far apart or close to the distance at which the operator closes a gap,
+  // each one an exact pair, a product and the two xf parts of its negation, a pair an ulp
+  // apart, the product and only the high part of its negation, or a single product
+  function automatic vector_t tier_vector(int terms, bit power_b);
+    /* verilator no_inline_task */
+    vector_t v;
+    xf_bits_t one_a[], one_b[];
+    bit one_neg[];
+    sop_model_t parts;
+    int i, top, kind, shift, exp_a, exp_b;
+    v = empty_vector(terms);
+    v.kind = 14;
+    top = int'($urandom_range(0, 1400)) - 700;
+    i = 0;
+    while (i < terms && top > -1900) begin
+      kind = $urandom_range(0, 9);
+      if (kind < 4 && i + 2 <= terms) begin
+        v = tier_product(v, i, top, power_b);
+        v.a[i+1] = v.a[i];
+        v.b[i+1] = v.b[i];
+        v.neg[i+1] = !v.neg[i];
+        shift = $urandom_range(0, 4) - 2;
+        exp_a = exp_of(v.a[i]);
+        exp_b = exp_of(v.b[i]);
+        if (exp_a > 10 && exp_a < ExpTop - 10 && exp_b > 10 && exp_b < ExpTop - 10) begin
+          v.a[i+1][FracW+:ExpW] = v.a[i][FracW+:ExpW] + ExpW'(shift);
+          v.b[i+1][FracW+:ExpW] = v.b[i][FracW+:ExpW] - ExpW'(shift);
+        end
+        i += 2;
+      end else if (kind < 6 && i + 2 <= terms && top > -990 && top < 1000) begin
+        v = tier_product(v, i, top, power_b);
+        one_a = '{v.a[i]};
+        one_b = '{v.b[i]};
+        one_neg = '{1'b0};
+        parts = sop_model(one_a, one_b, one_neg);
+        v.a[i+1] = parts.res;
+        v.b[i+1] = One;
+        v.neg[i+1] = !v.neg[i];
+        i += 2;
+        if ((kind == 4 || $urandom_range(0, 3) == 0) && i < terms && parts.res_lo != '0) begin
+          v.a[i]   = parts.res_lo;
+          v.b[i]   = One;
+          v.neg[i] = !v.neg[i-2];
+          i++;
+        end
+      end else if (kind < 8 && i + 2 <= terms) begin
+        v = tier_product(v, i, top, power_b);
+        v.a[i+1] = v.a[i] ^ XfW'(1 << $urandom_range(0, 2));
+        v.b[i+1] = v.b[i];
+        v.neg[i+1] = !v.neg[i];
+        i += 2;
+      end else begin
+        v = tier_product(v, i, top, power_b);
+        i++;
+      end
+      case ($urandom_range(
+          0, 3
+      ))
+        0: top -= $urandom_range(40, 100);
+        1: top -= $urandom_range(70, 85);
+        2: top -= $urandom_range(100, 400);
+        default: top -= $urandom_range(0, 1200);
+      endcase
+    end
+    return v;
+  endfunction
+
   // Operand lists
   function automatic vector_t gen_vector(int terms, int unsigned win_w, bit power_b);
     /* verilator no_inline_task */
     vector_t v;
     int base_a, base_b, spread, half, used, i, target;
     exact_t sum, rest;
+    if (terms >= 2 && $urandom_range(0, 2) == 0) begin
+      v = tier_vector(terms, power_b);
+      v.model = sop_model(v.a, v.b, v.neg);
+      return v;
+    end
     if (terms >= 5 && $urandom_range(0, 15) == 0) begin
       v = deep_vector(terms, win_w);
-      v.model = sop_model(v.a, v.b, v.neg, win_w);
+      v.model = sop_model(v.a, v.b, v.neg);
       return v;
     end
     v.a = new[terms];
@@ -686,128 +858,19 @@ module tb_krl_fp_sop;
     if (power_b) begin
       for (i = 0; i < terms; i++) v.b[i][22:0] = '0;
     end
-    v.model = sop_model(v.a, v.b, v.neg, win_w);
+    v.model = sop_model(v.a, v.b, v.neg);
     return v;
   endfunction
 
   // Statistics
   int checked[NumSets];
-  int exact_zeros[NumSets];
-  int lost_zeros[NumSets];
-  int lost_counts[NumSets][4];
   int directed[NumSets];
-  int zero_bands[NumSets];
-  int second_results[NumSets];
-  int whole_results[NumSets];
-  int deep_results[NumSets];
+  int exact_zeros[NumSets];
+  int cancelled[NumSets][4];
 
   // Both ends of the exponent range, over all sets
   localparam int EndBinades = 16;
   int top_results, bottom_results, saturated, flushed, huge_products, tiny_products;
-
-  task automatic check_res(int set, vector_t v, xf_bits_t got);
-    sop_model_t m;
-    m = v.model;
-    checked[set]++;
-    if (v.kind >= 100) directed[set]++;
-    if (m.lost > 0 && m.exact != 0 && m.res == '0 && magnitude_of(
-            m.exact
-        ) >= (exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias)))) begin
-      zero_bands[set]++;
-    end
-    lost_counts[set][m.lost>2?3 : m.lost]++;
-    if (m.second) second_results[set]++;
-    if (m.whole) whole_results[set]++;
-    if (m.deep) deep_results[set]++;
-    if (exp_of(m.res) >= ExpTop - EndBinades && exp_of(m.res) < ExpTop) top_results++;
-    if (exp_of(m.res) > 0 && exp_of(m.res) <= EndBinades) bottom_results++;
-    if (exp_of(m.res) == ExpTop) saturated++;
-    if (m.exact != 0 && magnitude_of(
-            m.exact
-        ) < (exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias)))) begin
-      flushed++;
-    end
-    if (m.exp_max >= 3 * int'(Bias)) huge_products++;
-    if (m.exp_max > 0 && m.exp_max <= int'(Bias)) tiny_products++;
-    if (got !== m.res) begin
-      fail($sformatf(
-           "set %0d kind %0d res: got %h expected %h lost %0d a%s b%s",
-           set,
-           v.kind,
-           got,
-           m.res,
-           m.lost,
-           hex_list(
-               v.a
-           ),
-           hex_list(
-               v.b
-           )
-           ));
-    end
-    // Properties of the exact sum, apart from the window model
-    if (m.exact == 0) begin
-      exact_zeros[set]++;
-      if (m.lost > 0) lost_zeros[set]++;
-      if (got[XfW-2:0] != '0) fail($sformatf("set %0d: exact zero sum gave %h", set, got));
-    end
-    if (m.lost == 0 && got !== m.exact_res) begin
-      fail($sformatf("set %0d: no lost bits, got %h, exact sum rounds to %h", set, got, m.exact_res
-           ));
-    end
-    if (m.lost == 1 && magnitude_of(
-            m.exact
-        ) >= (exact_t'(1) <<< (m.unit_log2 + 24)) && got !== m.exact_res) begin
-      fail($sformatf(
-           "set %0d: one lost product, got %h, exact sum rounds to %h", set, got, m.exact_res));
-    end
-    if (m.second && m.lost_second == 0 && got !== m.exact_res) begin
-      fail($sformatf(
-           "set %0d: second window without lost bits, got %h, exact sum rounds to %h",
-           set,
-           got,
-           m.exact_res
-           ));
-    end
-    if (m.whole && got !== m.exact_res) begin
-      fail($sformatf("set %0d: whole units, got %h, exact sum rounds to %h", set, got, m.exact_res
-           ));
-    end
-    // Independent of the model's rounding
-    if ((m.whole || m.deep) && m.lost_second == 0 && got !== exact_rne(m.exact)) begin
-      fail($sformatf(
-           "set %0d kind %0d: deep lost products, got %h, exact sum rounds to %h a%s b%s",
-           set,
-           v.kind,
-           got,
-           exact_rne(
-               m.exact
-           ),
-           hex_list(
-               v.a
-           ),
-           hex_list(
-               v.b
-           )
-           ));
-    end
-    if (m.lost > 0 && !within_bound(got, m)) begin
-      fail($sformatf(
-           "set %0d kind %0d: %h is %0d lost units or more from the exact sum, neg %p a%s b%s",
-           set,
-           v.kind,
-           got,
-           m.second ? m.lost_second : m.lost,
-           v.neg,
-           hex_list(
-               v.a
-           ),
-           hex_list(
-               v.b
-           )
-           ));
-    end
-  endtask
 
   // Round to nearest even of a value at the model scale, written apart from the model
   function automatic xf_bits_t exact_rne(exact_t x);
@@ -845,46 +908,40 @@ module tb_krl_fp_sop;
     return x[XfW-1] ? -value : value;
   endfunction
 
-  // A result with lost products lies less than k window units plus half its ulp from the
-  // exact sum, and a zero one less than k units (one when k is 1) unless it was flushed. An
-  // infinity needs a sum near the top of the range, or window units that large.
-  function automatic bit within_bound(xf_bits_t got, sop_model_t m);
+  // Low part by exact_rne: the residual of a finite nonzero result, a zero result's own zero
+  // and +0 for an infinity
+  function automatic xf_bits_t exact_low(exact_t x, xf_bits_t res);
     /* verilator no_inline_task */
-    exact_t value, bound, tiny;
-    int exponent;
-    exponent = exp_of(got) - int'(Bias);
-    tiny = exact_t'(1) <<< (ScaleLog2 + 1 - int'(Bias));
-    // A second window without lost bits is held to the exact rounding instead.
-    if (m.second && m.lost_second == 0) return 1'b1;
-    if (m.second) bound = exact_t'(m.lost_second) <<< m.unit_second_log2;
-    else bound = exact_t'(m.lost) <<< m.unit_log2;
-    if (exp_of(got) == ExpTop) begin
-      return magnitude_of(m.exact) + bound >= (exact_t'(1) <<< (ScaleLog2 + int'(Bias)));
-    end
-    if (exp_of(got) == 0) return magnitude_of(m.exact) < bound || magnitude_of(m.exact) < tiny;
-    value = exact_t'({1'b1, got[FracW-1:0]}) <<< (exponent - int'(FracW) + ScaleLog2);
-    if (got[XfW-1]) value = -value;
-    bound += exact_t'(1) <<< (exponent - int'(FracW) - 1 + ScaleLog2);
-    return magnitude_of(value - m.exact) < bound;
+    if (exp_of(res) == 0) return res;
+    if (exp_of(res) == ExpTop) return '0;
+    return exact_rne(x - value_of(res));
   endfunction
 
-  task automatic check_low(int set, vector_t v, xf_bits_t got);
+  task automatic check_res(int set, vector_t v, xf_bits_t got);
     sop_model_t m;
-    xf_bits_t   residual;
     m = v.model;
-    if (!SetHasLow[set]) begin
-      if (got !== '0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
-      return;
-    end
-    if (got !== m.res_lo) begin
+    checked[set]++;
+    if (v.kind >= 100) directed[set]++;
+    if (m.exact == 0) exact_zeros[set]++;
+    else cancelled[set][m.cancelled_tiers>3?3 : m.cancelled_tiers]++;
+    if (exp_of(m.res) >= ExpTop - EndBinades && exp_of(m.res) < ExpTop) top_results++;
+    if (exp_of(m.res) > 0 && exp_of(m.res) <= EndBinades) bottom_results++;
+    if (exp_of(m.res) == ExpTop) saturated++;
+    if (m.exact != 0 && exp_of(m.res) == 0) flushed++;
+    if (m.exp_max >= 3 * int'(Bias)) huge_products++;
+    if (m.exp_max > 0 && m.exp_max <= int'(Bias)) tiny_products++;
+    if (got !== m.res || got !== exact_rne(m.exact)) begin
       fail($sformatf(
-           "set %0d kind %0d low: got %h expected %h (res %h, lost %0d) a%s b%s",
+           "set %0d kind %0d res: got %h, exact sum rounds to %h (%0d tiers, %0d cancelled) neg %p a%s b%s",
            set,
            v.kind,
            got,
-           m.res_lo,
-           m.res,
-           m.lost,
+           exact_rne(
+               m.exact
+           ),
+           m.tiers,
+           m.cancelled_tiers,
+           v.neg,
            hex_list(
                v.a
            ),
@@ -893,16 +950,33 @@ module tb_krl_fp_sop;
            )
            ));
     end
-    if ((m.lost == 0 || (m.second && m.lost_second == 0)) && got !== m.exact_lo) begin
-      fail($sformatf(
-           "set %0d: no lost bits, low %h, exact residual rounds to %h", set, got, m.exact_lo));
+  endtask
+
+  task automatic check_low(int set, vector_t v, xf_bits_t got);
+    sop_model_t m;
+    m = v.model;
+    if (!SetHasLow[set]) begin
+      if (got !== '0) fail($sformatf("set %0d: low part %h without HasLow", set, got));
+      return;
     end
-    if (m.whole && m.lost_second == 0 && exp_of(m.res) != 0 && exp_of(m.res) != ExpTop) begin
-      residual = exact_rne(m.exact - value_of(m.res));
-      if (got !== residual) begin
-        fail($sformatf(
-             "set %0d: whole units, low %h, exact residual rounds to %h", set, got, residual));
-      end
+    if (got !== m.res_lo || got !== exact_low(m.exact, m.res)) begin
+      fail($sformatf(
+           "set %0d kind %0d low: got %h, exact residual rounds to %h (res %h) neg %p a%s b%s",
+           set,
+           v.kind,
+           got,
+           exact_low(
+               m.exact, m.res
+           ),
+           m.res,
+           v.neg,
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
+           ));
     end
   endtask
 
@@ -947,7 +1021,7 @@ module tb_krl_fp_sop;
           if (v.kind >= 0 && SetPowerOfTwo[s]) begin
             for (int i = 0; i < Terms; i++) v.b[i][22:0] = '0;
           end
-          if (v.kind >= 0) v.model = sop_model(v.a, v.b, v.neg, SetWin[s]);
+          if (v.kind >= 0) v.model = sop_model(v.a, v.b, v.neg);
         end
         if (v.kind < 0) v = gen_vector(Terms, SetWin[s], SetPowerOfTwo[s]);
         for (int i = 0; i < Terms; i++) begin
@@ -960,33 +1034,27 @@ module tb_krl_fp_sop;
     end
   end
 
+  // Every set of five or more terms must see two cancelled tiers above its result, and every
+  // set of seven or more three.
   initial begin
-    int total_second = 0, total_whole = 0, total_deep = 0;
     $urandom(11);
     void'($value$plusargs("max_shown=%d", max_shown));
     wait (cycle == NumCycles + 10);
     for (int s = 0; s < NumSets; s++) begin
-      $write("set %2d (%2d terms, window %2d%s): %0d checked (%0d directed), ", s, SetTerms[s],
-             SetWin[s], SetPowerOfTwo[s] ? ", b powers of two" : "", checked[s], directed[s]);
-      $write("lost bits in 0/1/2/3+ terms %0d/%0d/%0d/%0d, ", lost_counts[s][0], lost_counts[s][1],
-             lost_counts[s][2], lost_counts[s][3]);
-      $display("exact zeros %0d (%0d with lost bits), non-zero sums in the zero band %0d",
-               exact_zeros[s], lost_zeros[s], zero_bands[s]);
-      $display("         second-window results %0d (%0d of them whole units), deep rounded %0d",
-               second_results[s], whole_results[s], deep_results[s]);
-      total_second += second_results[s];
-      total_whole += whole_results[s];
-      total_deep += deep_results[s];
-    end
-    $display("second-window results %0d, %0d of them whole units, deep first sums rounded %0d",
-             total_second, total_whole, total_deep);
-    if (total_second == 0 || total_whole == 0 || total_deep == 0) begin
-      fail("no second-window, whole-unit or deep rounded results");
+      $write("set %2d (%2d terms%s%s): %0d checked (%0d directed), exact zeros %0d, ", s,
+             SetTerms[s], SetPowerOfTwo[s] ? ", b powers of two" : "",
+             SetHasLow[s] ? ", low part" : "", checked[s], directed[s], exact_zeros[s]);
+      $display("cancelled tiers above the result 0/1/2/3+ %0d/%0d/%0d/%0d", cancelled[s][0],
+               cancelled[s][1], cancelled[s][2], cancelled[s][3]);
+      if ((SetTerms[s] >= 3 && cancelled[s][1] + cancelled[s][2] + cancelled[s][3] == 0)
+          || (SetTerms[s] >= 5 && cancelled[s][2] + cancelled[s][3] == 0)
+          || (SetTerms[s] >= 7 && cancelled[s][3] == 0)) begin
+        fail($sformatf("set %0d: too few cancelled tiers", s));
+      end
     end
     $display("range ends: %0d results in the top %0d binades and %0d in the bottom ones,",
              top_results, EndBinades, bottom_results);
-    $display("  %0d saturated, %0d exact sums below the range, largest product above 2^1023",
-             saturated, flushed);
+    $display("  %0d saturated, %0d flushed, largest product above 2^1023", saturated, flushed);
     $display("  in %0d sums and below 2^-1021 in %0d", huge_products, tiny_products);
     if (top_results == 0 || bottom_results == 0 || saturated == 0 || flushed == 0 ||
         huge_products == 0 || tiny_products == 0) begin
