@@ -468,9 +468,9 @@ For example, the triangle (−2^127, −2^127, 0), (3, 2, 0), (2, 1, 0) has the
 exact edges e1 = (2^127 + 3, 2^127 + 2, 0) and e2 = (2^127 + 2, 2^127 + 1, 0),
 held as high and low parts, and c = (0, 0, −1). The eight products of c_z fall
 in three tiers about 127 places apart, so both spans between them are closed.
-The four products of high parts cancel near 2^254, the four of high and low
-parts cancel exactly near 2^128, and the products of the low parts leave
-3 − 4 = −1, which is c_z.
+The two products of high parts cancel near 2^254, the four of high and low
+parts cancel exactly near 2^128, and the two products of the low parts leave
+3·1 − 2·2 = −1, which is c_z.
 
 We split the operator this way because the sets of 8 and 9 terms are too
 large to lay out whole, and their terms and sum can be laid out apart. The
