@@ -304,19 +304,17 @@ module krl_geom_attr
         .WeightCycle(WeightCycle),
         .Latency    (EndCycle)
     ) u_major_axis (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .phase_i   (phase_i),
-        .in_valid_i(in_valid_i),
-        .uv_i      (uv),
-        .b1_i      (aniso_i.axis_b1),
-        .b2_i      (aniso_i.axis_b2),
-        .b1_lo_i   (aniso_i.axis_b1_lo),
-        .b2_lo_i   (aniso_i.axis_b2_lo),
-        .sfu_req_o (axis_req),
-        .sfu_rsp_i (sfu_rsp_i[LaneAxis]),
-        .axis_u_o  (axis_u),
-        .axis_v_o  (axis_v)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .phase_i    (phase_i),
+        .in_valid_i (in_valid_i),
+        .uv_i       (uv),
+        .weight_i   (aniso_i.weight),
+        .weight_lo_i(aniso_i.weight_lo),
+        .sfu_req_o  (axis_req),
+        .sfu_rsp_i  (sfu_rsp_i[LaneAxis]),
+        .axis_u_o   (axis_u),
+        .axis_v_o   (axis_v)
     );
   end else begin : g_no_aniso
     assign axis_req = '0;

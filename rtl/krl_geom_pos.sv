@@ -86,8 +86,8 @@ module krl_geom_pos
   localparam int unsigned FCycle = RcpCycle + SfuLat;
   localparam int unsigned FWriteCycle = FCycle + MulLat;
 
-  // Anisotropy: u = d x e2, v = e1 x d and c from the positions with their low parts, then
-  // B1 = u.c and B2 = v.c
+  // Anisotropy: the side vectors d x g of the three edges and c from the positions with their
+  // low parts, then the vertex weights (d x g).c
   localparam int unsigned SideCycle = 0;
   localparam int unsigned WeightCycle = SideCycle + SopLat + 2;
   localparam int unsigned HoldCycle = WeightCycle + SopLat + 1;
@@ -464,13 +464,17 @@ module krl_geom_pos
     localparam int unsigned SideTerms = 4;
     localparam int unsigned CrossPosTerms = 6;
     localparam int unsigned WeightTerms = 3 * NumAxes;
+    localparam logic [SideTerms-1:0] SideNeg = 4'b0110;
+    localparam logic [CrossPosTerms-1:0] CrossPosNeg = 6'b000_111;
 
-    // We use B1 = (d x e2).c and B2 = (e1 x d).c, which equal the Gram forms. The Gram
-    // forms cancel on thin triangles, and any FP32 rounding of c or of d x e lets the
-    // normal part of d leak into the weights, which the UV map of a sliver then magnifies.
-    // So u = d x e2, v = e1 x d and c are each carried as a high and low pair, and the dot
-    // products are rounded once. All three are sums of products of the positions, so they
-    // start as soon as the hit arrives: u from the input port, v from its register.
+    // The weight of vertex k is (d x g).c, where g = p[k+1] - p[k+2] is the edge opposite it.
+    // The three weights sum to zero, but we form each from its own edge. Taking one as minus
+    // the sum of the others fails when a vertex lies far from the other two, because that sum
+    // then cancels far below its terms and a large UV value at the far vertex carries it into
+    // the image. A thin triangle magnifies any rounding of c or of d x g, so both are carried
+    // as high and low pairs and each weight is rounded once. Everything starts from the
+    // positions as the hit arrives, the even half from the input port and the odd half from
+    // its register.
     xf_t [2:0][NumAxes-1:0] side_pos;
     xf_t [NumAxes-1:0] side_dir;
 
@@ -483,25 +487,30 @@ module krl_geom_pos
       end
     end
 
-    // u[k] = d[k+1] (p2 - p0)[k+2] - d[k+2] (p2 - p0)[k+1] on even cycles and
-    // v[k] = (p1 - p0)[k+1] d[k+2] - (p1 - p0)[k+2] d[k+1] on odd cycles
+    // (d x (p[first] - p[second]))[k] as four products
+    function automatic void side_terms(
+        input xf_t [2:0][NumAxes-1:0] pos, input xf_t [NumAxes-1:0] dir, input int unsigned first,
+        input int unsigned second, input int unsigned k, output xf_t [SideTerms-1:0] a,
+        output xf_t [SideTerms-1:0] b);
+      int unsigned next, last;
+      next = (k + 1) % NumAxes;
+      last = (k + 2) % NumAxes;
+      a = {pos[first][last], pos[second][last], pos[first][next], pos[second][next]};
+      b = {dir[next], dir[next], dir[last], dir[last]};
+    endfunction
+
+    // s1 = d x (p2 - p0) on even cycles and s2 = d x (p0 - p1) on odd cycles
     xf_t [NumAxes-1:0] side_hi, side_lo;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
-      localparam int unsigned Next = (k + 1) % NumAxes;
-      localparam int unsigned Last = (k + 2) % NumAxes;
       xf_t [SideTerms-1:0] side_a, side_b;
-      logic [SideTerms-1:0] side_neg;
 
       always_comb begin
         if (phase_i) begin
-          side_a = {side_pos[1][Next], side_pos[0][Next], side_pos[1][Last], side_pos[0][Last]};
-          side_b = {side_dir[Last], side_dir[Last], side_dir[Next], side_dir[Next]};
+          side_terms(side_pos, side_dir, 0, 1, k, side_a, side_b);
         end else begin
-          side_a = {side_pos[2][Last], side_pos[0][Last], side_pos[2][Next], side_pos[0][Next]};
-          side_b = {side_dir[Next], side_dir[Next], side_dir[Last], side_dir[Last]};
+          side_terms(side_pos, side_dir, 2, 0, k, side_a, side_b);
         end
-        side_neg = 4'b0110;
       end
 
       krl_fp_sop #(
@@ -513,13 +522,39 @@ module krl_geom_pos
           .clk_i   (clk_i),
           .a_i     (side_a),
           .b_i     (side_b),
-          .neg_i   (side_neg),
+          .neg_i   (SideNeg),
           .res_o   (side_hi[k]),
           .res_lo_o(side_lo[k])
       );
     end
 
-    // c = p0 x p1 + p1 x p2 + p2 x p0: cx then cy on one operator, cz on the other
+    // s0 = d x (p1 - p2): x on even cycles and y on odd cycles here, z beside cz below
+    xf_t [SideTerms-1:0] side0_a, side0_b;
+    xf_t side0_hi, side0_lo;
+
+    always_comb begin
+      if (phase_i) begin
+        side_terms(side_pos, side_dir, 1, 2, AxisY, side0_a, side0_b);
+      end else begin
+        side_terms(side_pos, side_dir, 1, 2, AxisX, side0_a, side0_b);
+      end
+    end
+
+    krl_fp_sop #(
+        .NumTerms(SideTerms),
+        .WinW    (CrossWinW),
+        .Latency (SopLat),
+        .HasLow  (1'b1)
+    ) u_side0 (
+        .clk_i   (clk_i),
+        .a_i     (side0_a),
+        .b_i     (side0_b),
+        .neg_i   (SideNeg),
+        .res_o   (side0_hi),
+        .res_lo_o(side0_lo)
+    );
+
+    // c = p0 x p1 + p1 x p2 + p2 x p0: cx then cy on one operator, cz then s0z on the other
     function automatic void cross_pos_terms(input xf_t [2:0][NumAxes-1:0] pos, input int unsigned k,
                                             output xf_t [CrossPosTerms-1:0] a,
                                             output xf_t [CrossPosTerms-1:0] b);
@@ -531,13 +566,22 @@ module krl_geom_pos
     endfunction
 
     xf_t [CrossPosTerms-1:0] cross_xy_a, cross_xy_b, cross_z_a, cross_z_b;
+    xf_t [SideTerms-1:0] side0_z_a, side0_z_b;
+    logic [CrossPosTerms-1:0] cross_z_neg;
     xf_t c_xy_hi, c_xy_lo, c_z_hi, c_z_lo;
 
     always_comb begin
       cross_pos_terms(side_pos, phase_i ? AxisY : AxisX, cross_xy_a, cross_xy_b);
       cross_pos_terms(side_pos, AxisZ, cross_z_a, cross_z_b);
+      side_terms(side_pos, side_dir, 1, 2, AxisZ, side0_z_a, side0_z_b);
+      cross_z_neg = CrossPosNeg;
       if (phase_i) begin
         cross_z_a = '0;
+        cross_z_b = '0;
+        cross_z_neg = '0;
+        cross_z_a[CrossPosTerms-1-:SideTerms] = side0_z_a;
+        cross_z_b[CrossPosTerms-1-:SideTerms] = side0_z_b;
+        cross_z_neg[CrossPosTerms-1-:SideTerms] = SideNeg;
       end
     end
 
@@ -550,7 +594,7 @@ module krl_geom_pos
         .clk_i   (clk_i),
         .a_i     (cross_xy_a),
         .b_i     (cross_xy_b),
-        .neg_i   (6'b000_111),
+        .neg_i   (CrossPosNeg),
         .res_o   (c_xy_hi),
         .res_lo_o(c_xy_lo)
     );
@@ -564,25 +608,29 @@ module krl_geom_pos
         .clk_i   (clk_i),
         .a_i     (cross_z_a),
         .b_i     (cross_z_b),
-        .neg_i   (6'b000_111),
+        .neg_i   (cross_z_neg),
         .res_o   (c_z_hi),
         .res_lo_o(c_z_lo)
     );
 
-    // High parts of u, cx and cz come on even cycles, the rest a cycle or two later.
-    xf_t [NumAxes-1:0] u_hi_q, u_lo_q, v_hi_q, v_lo_q, c_hi_q, c_lo_q, c_lo;
-    xf_t c_x_q, c_z_q;
+    // High parts of s1, s0x, cx and cz come on even cycles, the rest a cycle or two later.
+    xf_t [NumAxes-1:0] s1_hi_q, s1_lo_q, s2_hi_q, s2_lo_q, s0_hi_q, s0_lo_q, c_hi_q, c_lo_q, c_lo;
+    xf_t c_x_q, c_z_q, s0_x_hi_q, s0_x_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        v_hi_q        <= side_hi;
-        u_lo_q        <= side_lo;
+        s2_hi_q       <= side_hi;
+        s1_lo_q       <= side_lo;
+        s0_hi_q       <= {c_z_hi, side0_hi, s0_x_hi_q};
+        s0_x_lo_q     <= side0_lo;
         c_hi_q        <= {c_z_q, c_xy_hi, c_x_q};
         c_lo_q[AxisX] <= c_xy_lo;
         c_lo_q[AxisZ] <= c_z_lo;
       end else begin
-        u_hi_q        <= side_hi;
-        v_lo_q        <= side_lo;
+        s1_hi_q       <= side_hi;
+        s2_lo_q       <= side_lo;
+        s0_x_hi_q     <= side0_hi;
+        s0_lo_q       <= {c_z_lo, side0_lo, s0_x_lo_q};
         c_x_q         <= c_xy_hi;
         c_z_q         <= c_z_hi;
         c_lo_q[AxisY] <= c_xy_lo;
@@ -591,13 +639,13 @@ module krl_geom_pos
 
     assign c_lo = {c_lo_q[AxisZ], phase_i ? c_lo_q[AxisY] : c_xy_lo, c_lo_q[AxisX]};
 
-    // B1 = u.c on even cycles, B2 = v.c on odd cycles, from hi.hi + hi.lo + lo.hi
+    // w1 = s1.c on even cycles, w2 = s2.c on odd cycles, from hi.hi + hi.lo + lo.hi
     xf_t [NumAxes-1:0] side_high, side_low;
-    xf_t b_res, b_lo, b1_hold;
+    xf_t w_res, w_lo, w1_hold;
 
     always_comb begin
-      side_high = phase_i ? v_hi_q : u_hi_q;
-      side_low  = phase_i ? v_lo_q : u_lo_q;
+      side_high = phase_i ? s2_hi_q : s1_hi_q;
+      side_low  = phase_i ? s2_lo_q : s1_lo_q;
     end
 
     krl_fp_sop #(
@@ -610,35 +658,51 @@ module krl_geom_pos
         .a_i     ({side_high, side_high, side_low}),
         .b_i     ({c_hi_q, c_lo, c_hi_q}),
         .neg_i   ('0),
-        .res_o   (b_res),
-        .res_lo_o(b_lo)
+        .res_o   (w_res),
+        .res_lo_o(w_lo)
+    );
+
+    // w0 = s0.c on odd cycles, beside w2, so every operand is a register there
+    xf_t w0_res, w0_lo;
+
+    krl_fp_sop #(
+        .NumTerms(WeightTerms),
+        .WinW    (CrossWinW),
+        .Latency (SopLat),
+        .HasLow  (1'b1)
+    ) u_b0 (
+        .clk_i   (clk_i),
+        .a_i     ({s0_hi_q, s0_hi_q, s0_lo_q}),
+        .b_i     ({c_hi_q, c_lo_q, c_hi_q}),
+        .neg_i   ('0),
+        .res_o   (w0_res),
+        .res_lo_o(w0_lo)
     );
 
     always_ff @(posedge clk_i) begin
       if (!phase_i) begin
-        b1_hold <= b_res;
+        w1_hold <= w_res;
       end
     end
 
-    // B1 and B2 are kept unscaled, because a common scale could push the smaller one out of
-    // the xf range. The low part of B2 comes a cycle after the others and joins the group at
-    // its write.
-    xf_t b1_q, b2_q, b1_lo_q;
+    // The weights are kept unscaled, because a common scale could push the smallest one out of
+    // the xf range. The low parts of w0 and w2 come a cycle after the others and join the group
+    // at its write.
+    xf_t w0_q, w1_q, w2_q, w1_lo_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        b1_q    <= b1_hold;
-        b2_q    <= b_res;
-        b1_lo_q <= b_lo;
+        w0_q    <= w0_res;
+        w1_q    <= w1_hold;
+        w2_q    <= w_res;
+        w1_lo_q <= w_lo;
       end
     end
 
     always_comb begin
-      aniso_o            = '0;
-      aniso_o.axis_b1    = b1_q;
-      aniso_o.axis_b2    = b2_q;
-      aniso_o.axis_b1_lo = b1_lo_q;
-      aniso_o.axis_b2_lo = b_lo;
+      aniso_o           = '0;
+      aniso_o.weight    = {w2_q, w1_q, w0_q};
+      aniso_o.weight_lo = {w_lo, w1_lo_q, w0_lo};
     end
 
     assign aniso_wr_o     = valid_q[AnisoCycle];

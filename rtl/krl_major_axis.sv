@@ -1,9 +1,10 @@
 // Major-axis direction of the anisotropic footprint
 //
-// We form the UV image a = (du1 B1 + du2 B2, dv1 B1 + dv2 B2) in xf with one
-// rounding per component, from the record's UV values directly and from both the
-// high and low parts of B1 and B2, so no edge pair is needed. The weights come
-// later than the UV values, in cycle WeightCycle, and the UV values wait for them.
+// We form the UV image a = (u0 w0 + u1 w1 + u2 w2, v0 w0 + v1 w1 + v2 w2) in xf with
+// one rounding per component, from the record's UV values directly and from both the
+// high and low parts of the three vertex weights, so no edge pair is needed. The
+// weights come later than the UV values, in cycle WeightCycle, and the UV values wait
+// for them.
 // Both components are then aligned to a 16-bit fixed point, one SFU rsqrt of
 // their squared length normalizes them, and the result is rounded to s1.14. A
 // zero image gives (1.0, 0).
@@ -26,10 +27,8 @@ module krl_major_axis
 
     input logic                                in_valid_i,
     input fp32_t [NumVerts-1:0][NumCoords-1:0] uv_i,
-    input xf_t                                 b1_i,
-    input xf_t                                 b2_i,
-    input xf_t                                 b1_lo_i,
-    input xf_t                                 b2_lo_i,
+    input xf_t   [NumVerts-1:0]                weight_i,
+    input xf_t   [NumVerts-1:0]                weight_lo_i,
 
     output sfu_req_t sfu_req_o,
     input  sfu_rsp_t sfu_rsp_i,
@@ -40,7 +39,7 @@ module krl_major_axis
 
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
-  localparam int unsigned ImageTerms = 8;
+  localparam int unsigned ImageTerms = 2 * NumVerts;
   localparam int unsigned ImageWinW = 96;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
@@ -108,7 +107,7 @@ module krl_major_axis
   // weights arrive with phase_i low and are held for the v component.
   fp32_t [UvSlot:0][NumVerts-1:0][NumCoords-1:0] uv_line_q;
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
-  xf_t b1_q, b2_q, b1_lo_q, b2_lo_q;
+  xf_t [NumVerts-1:0] weight_q, weight_lo_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -117,10 +116,8 @@ module krl_major_axis
         uv_line_q[m] <= uv_line_q[m-1];
       end
     end else begin
-      b1_q    <= b1_i;
-      b2_q    <= b2_i;
-      b1_lo_q <= b1_lo_i;
-      b2_lo_q <= b2_lo_i;
+      weight_q    <= weight_i;
+      weight_lo_q <= weight_lo_i;
     end
   end
 
@@ -138,10 +135,19 @@ module krl_major_axis
     uv2_q <= xf_from_flushed(uv_q[2][coord]);
   end
 
-  // Image as u1 B1 + u2 B2 - u0 B1 - u0 B2, with each weight taken as its high
-  // and low part
+  // Image as u0 w0 + u1 w1 + u2 w2, with each weight taken as its high and low part
+  xf_t [ImageTerms-1:0] image_a, image_b;
   xf_t image;
   xf_t image_u_q;
+
+  always_comb begin
+    for (int k = 0; k < NumVerts; k++) begin
+      image_b[2*k+1] = weight_q[k];
+      image_b[2*k]   = weight_lo_q[k];
+    end
+  end
+
+  assign image_a = {uv2_q, uv2_q, uv1_q, uv1_q, uv0_q, uv0_q};
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
@@ -149,9 +155,9 @@ module krl_major_axis
       .Latency (SopLat)
   ) u_image (
       .clk_i   (clk_i),
-      .a_i     ({uv1_q, uv1_q, uv2_q, uv2_q, uv0_q, uv0_q, uv0_q, uv0_q}),
-      .b_i     ({b1_q, b1_lo_q, b2_q, b2_lo_q, b1_q, b1_lo_q, b2_q, b2_lo_q}),
-      .neg_i   (8'b0000_1111),
+      .a_i     (image_a),
+      .b_i     (image_b),
+      .neg_i   ('0),
       .res_o   (image),
       .res_lo_o()
   );

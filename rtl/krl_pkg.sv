@@ -375,12 +375,11 @@ package krl_pkg;
     fp32_t [2:0] dir;
   } krl_cone_qdir_t;
 
-  // Anisotropic footprint: barycentric weights of the projected direction as high and low parts
+  // Anisotropic footprint: barycentric weight of the projected direction at each vertex, as
+  // high and low parts
   typedef struct packed {
-    xf_t axis_b1;
-    xf_t axis_b2;
-    xf_t axis_b1_lo;
-    xf_t axis_b2_lo;
+    xf_t [2:0] weight;
+    xf_t [2:0] weight_lo;
   } krl_cone_aniso_t;
 
   localparam int unsigned ConeBaseW = $bits(krl_cone_base_row_t);

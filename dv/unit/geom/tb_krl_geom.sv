@@ -916,7 +916,11 @@ module tb_krl_geom;
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       });
       attr_f <= $urandom;
-      attr_aniso <= $bits(attr_aniso)'({$urandom, $urandom, $urandom, $urandom});
+      attr_aniso <= $bits(
+          attr_aniso
+      )'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
       if (base_queue.size() != 0 && base_queue[0].cycle == cycle + 1) begin
         attr_base <= base_queue.pop_front().base;
       end

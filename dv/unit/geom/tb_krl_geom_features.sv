@@ -49,6 +49,8 @@ module tb_krl_geom_features #(
     SliverCase,
     Needle,
     NeedleCase,
+    FarVertex,
+    FarVertexCase,
     RangeCase,
     NumKinds
   } kind_e;
@@ -865,6 +867,72 @@ module tb_krl_geom_features #(
         h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
         h.status_in = KrlStOk;
       end
+      FarVertex: begin
+        // One vertex 2^20 to 2^60 times farther from the other two than they are apart, so the
+        // weights of the near vertices nearly cancel. Half the maps are affine in the positions,
+        // the others put a coordinate at the far vertex that carries the cancelled sum into the
+        // image. The far vertex is mostly p0, and signs are drawn at random.
+        int far_vertex, far_exp, big_coord;
+        real sign, offset[2];
+        vec_t near, far, row[2];
+        foreach (center[k]) begin
+          center[k] = ($urandom_range(0, 1) == 0) ? 0.0 : pow2($urandom_range(0, 12)) * rand_unit();
+        end
+        s = pow2(int'($urandom_range(0, 16)) - 8);
+        far_exp = $urandom_range(20, 60);
+        far_vertex = ($urandom_range(0, 3) != 0) ? 0 : $urandom_range(1, 2);
+        near = scale(rand_dir(), s);
+        far = scale(rand_dir(), s * pow2(far_exp));
+        p[(far_vertex+1)%3] = center;
+        p[(far_vertex+2)%3] = add(center, near);
+        p[far_vertex] = add(center, far);
+        for (int k = 0; k < 3; k++) h.pos.pos[k] = to_fp_vec(p[k]);
+        for (int k = 0; k < 3; k++) h.rec.nrm[k] = oct_encode(rand_dir());
+        if ($urandom_range(0, 1) == 0) begin
+          for (int j = 0; j < 2; j++) begin
+            row[j] = scale(rand_dir(), pow2(int'($urandom_range(0, 8)) - 4) / s);
+            offset[j] = ($urandom_range(0, 1) == 0) ? 0.0 : rand_unit();
+          end
+          for (int k = 0; k < 3; k++) begin
+            for (int j = 0; j < 2; j++) begin
+              h.rec.uv[k][j] = real_to_fp(offset[j] + dot(row[j], sub(p[k], center)));
+            end
+          end
+        end else begin
+          for (int k = 0; k < 3; k++) begin
+            for (int j = 0; j < 2; j++) h.rec.uv[k][j] = real_to_fp(rand_unit());
+          end
+          big_coord = $urandom_range(0, 2);
+          for (int j = 0; j < 2; j++) begin
+            if (big_coord != 2 && big_coord != j) continue;
+            sign = ($urandom_range(0, 1) == 0) ? 1.0 : -1.0;
+            h.rec.uv[far_vertex][j] = real_to_fp(
+                sign * pow2(far_exp + int'($urandom_range(8, 24))) * (1.0 + 0.5 * rand_unit()));
+          end
+        end
+        h.pos.dir = to_fp_vec(scale(rand_dir(), pow2(int'($urandom_range(0, 8)) - 4)));
+      end
+      FarVertexCase: begin
+        // p0 lies 2^52 times farther from p1 and p2 than they are apart, and v0 = 9.2e21. Two
+        // input words are denormal and go in flushed, as screening leaves them.
+        h.pos.pos[0] = xyz(32'h144a1610, 32'h449276fe, 32'hdf686f95);
+        h.pos.pos[1] = xyz(32'hc5259776, 32'h3e7a790f, 32'h449a5c1f);
+        h.pos.pos[2] = xyz(32'hbb3c55be, 32'h44c1e6bd, 32'hc4e20eb6);
+        h.pos.dir = xyz(32'hb5a5d8a6, 32'h80000000, 32'h341eebc4);
+        h.pos.w = 32'h3c0464f8;
+        h.pos.gamma = 32'h0;
+        h.pos.t = 32'h3d40518f;
+        h.secondary = 1'b1;
+        h.rec.uv[0][0] = 32'h5677396d;
+        h.rec.uv[0][1] = 32'h63f8bb79;
+        h.rec.uv[1][0] = 32'h80000000;
+        h.rec.uv[1][1] = 32'h17d919ee;
+        h.rec.uv[2][0] = 32'hc361fb38;
+        h.rec.uv[2][1] = 32'h2dae81e4;
+        h.rec.nrm = '0;
+        h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
+        h.status_in = KrlStOk;
+      end
       RangeCase: range_hit(h);
       default:   ;
     endcase
@@ -1028,6 +1096,69 @@ module tb_krl_geom_features #(
     end
   endtask
 
+  // The interface's formula evaluated in float64 as written, Gram forms and UV differences
+  // included
+  function automatic void axis_float64(hit_t h, output real au, output real av);
+    vec_t e1, e2, d;
+    real b1, b2, du1, du2, dv1, dv2;
+    d   = fp_vec(h.pos.dir);
+    e1  = sub(fp_vec(h.pos.pos[1]), fp_vec(h.pos.pos[0]));
+    e2  = sub(fp_vec(h.pos.pos[2]), fp_vec(h.pos.pos[0]));
+    b1  = dot(d, e1) * dot(e2, e2) - dot(d, e2) * dot(e1, e2);
+    b2  = dot(d, e2) * dot(e1, e1) - dot(d, e1) * dot(e1, e2);
+    du1 = fp_to_real(h.rec.uv[1][0]) - fp_to_real(h.rec.uv[0][0]);
+    du2 = fp_to_real(h.rec.uv[2][0]) - fp_to_real(h.rec.uv[0][0]);
+    dv1 = fp_to_real(h.rec.uv[1][1]) - fp_to_real(h.rec.uv[0][1]);
+    dv2 = fp_to_real(h.rec.uv[2][1]) - fp_to_real(h.rec.uv[0][1]);
+    au  = du1 * b1 + du2 * b2;
+    av  = dv1 * b1 + dv2 * b2;
+  endfunction
+
+  int far_checked = 0, far_skipped = 0;
+  bit  far_case_shown = 1'b0;
+  real worst_far = 0.0;
+
+  // Far-vertex triangles against the double-double direction, wherever the float64 evaluation
+  // of the interface's formula is within 2^-12 of it, which is where the interface holds the
+  // axis to its bound
+  task automatic check_far(hit_t h, real got_u, real got_v);
+    real eu, ev, elen, fu, fv, flen, err;
+    axis_triple(h, 1'b0, eu, ev);
+    axis_float64(h, fu, fv);
+    elen = $sqrt(eu * eu + ev * ev);
+    flen = $sqrt(fu * fu + fv * fv);
+    if (elen == 0.0 || flen == 0.0 || elen > pow2(1000) || flen > pow2(1000)) begin
+      far_skipped++;
+      if (h.kind == FarVertexCase) fail("far-vertex case: no reference");
+      return;
+    end
+    eu  = eu / elen;
+    ev  = ev / elen;
+    err = abs_real(fu / flen - eu);
+    if (abs_real(fv / flen - ev) > err) err = abs_real(fv / flen - ev);
+    if (h.kind == FarVertexCase && !far_case_shown) begin
+      far_case_shown = 1'b1;
+      $display("  far-vertex case: axis (%f, %f), exact (%f, %f), float64 off by %e", got_u, got_v,
+               eu, ev, err);
+      if (abs_real(eu - 0.000158) > 1.0e-5 || abs_real(ev - 1.0) > 1.0e-5) begin
+        fail($sformatf("far-vertex case reference (%f, %f)", eu, ev));
+      end
+    end
+    if (err > Float64Tol) begin
+      far_skipped++;
+      if (h.kind == FarVertexCase) fail("far-vertex case: float64 off the exact direction");
+      return;
+    end
+    far_checked++;
+    err = abs_real(got_u - eu);
+    if (abs_real(got_v - ev) > err) err = abs_real(got_v - ev);
+    if (err > worst_far) worst_far = err;
+    if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
+    if (err > AxisTol) begin
+      fail($sformatf("%s: axis (%f, %f) expected (%f, %f)", h.kind.name(), got_u, got_v, eu, ev));
+    end
+  endtask
+
   int range_checked[NumRangeCases];
 
   task automatic check_range(hit_t h, krl_result_t r);
@@ -1154,7 +1285,9 @@ module tb_krl_geom_features #(
       if (r.axis_u != '0 || r.axis_v != '0) fail("axis on an error");
       if (r.lod_minor != regs.lod_max) fail("lod_minor on an error");
     end else if (r.status != KrlStOk) begin
-      if (h.kind == NeedleCase) fail($sformatf("needle case status %h", r.status));
+      if (h.kind inside {NeedleCase, FarVertexCase}) begin
+        fail($sformatf("%s status %h", h.kind.name(), r.status));
+      end
       if (r.axis_u != 16'h4000 || r.axis_v != '0) fail("axis on a degenerate hit");
       if (r.lod_minor != r.lod) fail("lod_minor on a degenerate hit");
     end else begin
@@ -1174,6 +1307,9 @@ module tb_krl_geom_features #(
       dp   = sub(d, scale(cvec, dot(d, cvec) / dot(cvec, cvec)));
       if (h.kind inside {Needle, NeedleCase}) begin
         if (norm(dp) >= pow2(-10) * norm(d)) check_needle(h, got_u, got_v);
+      end else if (h.kind inside {FarVertex, FarVertexCase}) begin
+        if (norm(dp) >= pow2(-10) * norm(d)) check_far(h, got_u, got_v);
+        else if (h.kind == FarVertexCase) fail("far-vertex case: projection below 2^-10");
       end else if (h.kind == StraightOn) begin
         axis_straight++;
         if (r.axis_u != 16'h4000 || r.axis_v != '0) begin
@@ -1265,52 +1401,64 @@ module tb_krl_geom_features #(
     f_checked++;
   endtask
 
-  // B1 = (d x e2).c and B2 = (e1 x d).c, unscaled. Each high and low pair must be within
-  // 2^-44 |u| |c| of it. Weights that are zero must come out as zeros, and pairs that float64
-  // cannot hold are left out.
+  // Vertex weights (d x g).c, unscaled, with g = p[k+1] - p[k+2] exact. Each high
+  // and low pair must be within 2^-44 |d x g| |c| of it. Weights that are zero must come out as
+  // zeros, and pairs that float64 cannot hold are left out.
   task automatic check_weights(hit_t h, krl_cone_aniso_t got);
-    dd_vec_t e1, e2, d, u, v, c;
-    dd_t b1, b2;
-    real norm_c, err1, err2, tol1, tol2;
+    dd_vec_t e1, e2, d, side, opposite, c;
+    dd_t weight[3];
+    real norm_c, norm_side, err, tol;
+    bit all_zero, too_large;
     e1 = dd_edge(h.pos, 1);
     e2 = dd_edge(h.pos, 2);
-    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
-    u  = dd_cross(d, e2);
-    v  = dd_cross(e1, d);
     c  = dd_cross(e1, e2);
-    b1 = dd_dot(u, c);
-    b2 = dd_dot(v, c);
-    if (b1.hi == 0.0 && b2.hi == 0.0) begin
+    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
+    norm_c = 0.0;
+    for (int k = 0; k < 3; k++) norm_c += c[k].hi * c[k].hi;
+    norm_c = $sqrt(norm_c);
+    all_zero = 1'b1;
+    too_large = 1'b0;
+    for (int v = 0; v < 3; v++) begin
+      for (int k = 0; k < 3; k++) begin
+        opposite[k] =
+            two_sum(fp_to_real(h.pos.pos[(v+1)%3][k]), -fp_to_real(h.pos.pos[(v+2)%3][k]));
+      end
+      side = dd_cross(d, opposite);
+      weight[v] = dd_dot(side, c);
+      if (weight[v].hi != 0.0) all_zero = 1'b0;
+      if (abs_real(weight[v].hi) > pow2(1000)) too_large = 1'b1;
+    end
+    if (all_zero) begin
       if (got != '0) fail($sformatf("%s: weights %h for zero weights", h.kind.name(), got));
       weight_checked++;
       return;
     end
-    if (abs_real(b1.hi) > pow2(1000) || abs_real(b2.hi) > pow2(1000)) begin
+    if (too_large) begin
       weight_left_out++;
       return;
     end
-    norm_c = 0.0;
-    for (int k = 0; k < 3; k++) norm_c += c[k].hi * c[k].hi;
-    norm_c = $sqrt(norm_c);
-    tol1   = WeightTol * $sqrt(u[0].hi * u[0].hi + u[1].hi * u[1].hi + u[2].hi * u[2].hi) * norm_c;
-    tol2   = WeightTol * $sqrt(v[0].hi * v[0].hi + v[1].hi * v[1].hi + v[2].hi * v[2].hi) * norm_c;
-    tol1   = tol1 + pow2(-1000);
-    tol2   = tol2 + pow2(-1000);
-    err1   = abs_real((xf_to_real(got.axis_b1) - b1.hi) + (xf_to_real(got.axis_b1_lo) - b1.lo));
-    err2   = abs_real((xf_to_real(got.axis_b2) - b2.hi) + (xf_to_real(got.axis_b2_lo) - b2.lo));
-    if (err1 / tol1 > worst_weight) worst_weight = err1 / tol1;
-    if (err2 / tol2 > worst_weight) worst_weight = err2 / tol2;
-    if (err1 > tol1 || err2 > tol2) begin
-      fail($sformatf(
-           "%s: weights %h+%h %h+%h, expected %e %e",
-           h.kind.name(),
-           got.axis_b1,
-           got.axis_b1_lo,
-           got.axis_b2,
-           got.axis_b2_lo,
-           b1.hi + b1.lo,
-           b2.hi + b2.lo
-           ));
+    for (int v = 0; v < 3; v++) begin
+      for (int k = 0; k < 3; k++) begin
+        opposite[k] =
+            two_sum(fp_to_real(h.pos.pos[(v+1)%3][k]), -fp_to_real(h.pos.pos[(v+2)%3][k]));
+      end
+      side = dd_cross(d, opposite);
+      norm_side =
+          $sqrt(side[0].hi * side[0].hi + side[1].hi * side[1].hi + side[2].hi * side[2].hi);
+      tol = WeightTol * norm_side * norm_c + pow2(-1000);
+      err = abs_real((xf_to_real(got.weight[v]) - weight[v].hi) +
+                     (xf_to_real(got.weight_lo[v]) - weight[v].lo));
+      if (err / tol > worst_weight) worst_weight = err / tol;
+      if (err > tol) begin
+        fail($sformatf(
+             "%s: weight %0d %h+%h, expected %e",
+             h.kind.name(),
+             v,
+             got.weight[v],
+             got.weight_lo[v],
+             weight[v].hi + weight[v].lo
+             ));
+      end
     end
     weight_checked++;
   endtask
@@ -1395,7 +1543,11 @@ module tb_krl_geom_features #(
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       });
       attr_f <= $urandom;
-      attr_aniso <= $bits(attr_aniso)'({$urandom, $urandom, $urandom, $urandom});
+      attr_aniso <= $bits(
+          attr_aniso
+      )'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
       for (int i = 0; i < reads.size(); i++) begin
         rd = reads[i];
         if (rd.cycle != cycle) continue;
@@ -1473,6 +1625,7 @@ module tb_krl_geom_features #(
       if (drive_en && phase_q && $urandom_range(0, 3) != 0) begin
         // Extra needle maps in the anisotropic builds
         if (EnAniso && $urandom_range(0, 3) == 0) h = gen_hit(Needle);
+        else if (EnAniso && $urandom_range(0, 2) == 0) h = gen_hit(FarVertex);
         else h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
         // The intake scales the direction before the position phase.
         h.pos.dir = fp32_dir_scale(h.pos.dir);
@@ -1559,6 +1712,8 @@ module tb_krl_geom_features #(
     if (EnAniso) begin
       $display("  needle maps: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
                needle_checked, worst_needle, worst_needle * 1024.0, needle_skipped);
+      $display("  far vertices: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
+               far_checked, worst_far, worst_far * 1024.0, far_skipped);
     end
     for (int k = 0; k < NumRangeCases; k++) begin
       $display("  range %-18s %4d hits", range_e'(k), range_checked[k]);
@@ -1570,6 +1725,7 @@ module tb_krl_geom_features #(
     if (EnAniso && (axis_checked == 0 || axis_straight == 0)) fail("axis not checked");
     if (EnAniso && (checked[Sliver] == 0 || checked[SliverCase] == 0)) fail("slivers not checked");
     if (EnAniso && needle_checked == 0) fail("needle maps not checked");
+    if (EnAniso && (far_checked == 0 || !far_case_shown)) fail("far-vertex triangles not checked");
     $display("  dispatch: %0d at the earliest cycle, %0d later", earliest_starts, late_starts);
     if (EnCurv) begin
       $display("  q/dir groups: %0d, worst q %.3f ulp; F: %0d, worst %.2e relative, %0d left out",
