@@ -1,10 +1,11 @@
 // Major-axis direction of the anisotropic footprint
 //
-// We form the UV image a = (u0 w0 + u1 w1 + u2 w2, v0 w0 + v1 w1 + v2 w2) in xf with
-// one rounding per component, from the record's UV values directly and from both the
-// high and low parts of the three vertex weights, so no edge pair is needed. The
-// weights come later than the UV values, in cycle WeightCycle, and the UV values wait
-// for them.
+// We form the UV image from the three vertex weights w0, w1 and w2, which sum to zero, as
+// u = (ua - uj) wa + (ub - uj) wb and likewise for v, in xf with one rounding per component.
+// The pivot j is the vertex whose coordinate has the smallest exponent, chosen for u and v
+// apart, and a and b are the two after it. The sum takes the record's UV values directly and
+// both the high and low parts of the weights, so no UV difference is rounded. The weights
+// come later than the UV values, in cycle WeightCycle, and the UV values wait for them.
 // Both components are then aligned to a 16-bit fixed point, one SFU rsqrt of
 // their squared length normalizes them, and the result is rounded to s1.14. A
 // zero image gives (1.0, 0).
@@ -39,7 +40,8 @@ module krl_major_axis
 
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
-  localparam int unsigned ImageTerms = 2 * NumVerts;
+  localparam int unsigned VertexW = 2;
+  localparam int unsigned ImageTerms = 8;
   localparam int unsigned ImageWinW = 96;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
@@ -123,31 +125,74 @@ module krl_major_axis
 
   assign uv_q = uv_line_q[UvSlot];
 
-  // UV operands, u with phase_i low and v with phase_i high
+  // UV operands and weights, u with phase_i low and v with phase_i high, turned so that the
+  // pivot comes first. Any pivot gives the same exact image, because the weights sum to zero.
+  // We take the vertex with the smallest coordinate, because its term then drops out of the
+  // error. That keeps the error within three times that of the plain sum u0 w0 + u1 w1 + u2 w2,
+  // and unlike that sum it does not grow with an offset common to the three coordinates.
   int unsigned coord;
-  xf_t uv0_q, uv1_q, uv2_q;
+  xf_t [NumVerts-1:0] uv_xf, weight_now, weight_lo_now;
+  logic [NumVerts-1:0][Fp32ExpW-1:0] uv_exp;
+  logic [VertexW-1:0] pivot;
+  xf_t uv_pivot_q, uv_first_q, uv_second_q;
+  xf_t weight_first_q, weight_second_q, weight_first_lo_q, weight_second_lo_q;
 
   assign coord = phase_i ? CoordV : CoordU;
+  assign weight_now = phase_i ? weight_q : weight_i;
+  assign weight_lo_now = phase_i ? weight_lo_q : weight_lo_i;
 
-  always_ff @(posedge clk_i) begin
-    uv0_q <= xf_from_flushed(uv_q[0][coord]);
-    uv1_q <= xf_from_flushed(uv_q[1][coord]);
-    uv2_q <= xf_from_flushed(uv_q[2][coord]);
+  always_comb begin
+    for (int k = 0; k < NumVerts; k++) begin
+      uv_xf[k]  = xf_from_flushed(uv_q[k][coord]);
+      uv_exp[k] = uv_q[k][coord][Fp32FracW+:Fp32ExpW];
+    end
+    if (uv_exp[0] <= uv_exp[1] && uv_exp[0] <= uv_exp[2]) begin
+      pivot = VertexW'(0);
+    end else if (uv_exp[1] <= uv_exp[2]) begin
+      pivot = VertexW'(1);
+    end else begin
+      pivot = VertexW'(2);
+    end
   end
 
-  // Image as u0 w0 + u1 w1 + u2 w2, with each weight taken as its high and low part
+  always_ff @(posedge clk_i) begin
+    case (pivot)
+      VertexW'(1): begin
+        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[1], uv_xf[2], uv_xf[0]};
+        {weight_first_q, weight_second_q} <= {weight_now[2], weight_now[0]};
+        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[2], weight_lo_now[0]};
+      end
+      VertexW'(2): begin
+        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[2], uv_xf[0], uv_xf[1]};
+        {weight_first_q, weight_second_q} <= {weight_now[0], weight_now[1]};
+        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[0], weight_lo_now[1]};
+      end
+      default: begin
+        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[0], uv_xf[1], uv_xf[2]};
+        {weight_first_q, weight_second_q} <= {weight_now[1], weight_now[2]};
+        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[1], weight_lo_now[2]};
+      end
+    endcase
+  end
+
+  // Image as ua wa + ub wb - uj wa - uj wb, with each weight taken as its high and low part
   xf_t [ImageTerms-1:0] image_a, image_b;
   xf_t image;
   xf_t image_u_q;
 
-  always_comb begin
-    for (int k = 0; k < NumVerts; k++) begin
-      image_b[2*k+1] = weight_q[k];
-      image_b[2*k]   = weight_lo_q[k];
-    end
-  end
-
-  assign image_a = {uv2_q, uv2_q, uv1_q, uv1_q, uv0_q, uv0_q};
+  assign image_a = {
+    uv_first_q, uv_first_q, uv_second_q, uv_second_q, uv_pivot_q, uv_pivot_q, uv_pivot_q, uv_pivot_q
+  };
+  assign image_b = {
+    weight_first_q,
+    weight_first_lo_q,
+    weight_second_q,
+    weight_second_lo_q,
+    weight_first_q,
+    weight_first_lo_q,
+    weight_second_q,
+    weight_second_lo_q
+  };
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
@@ -157,7 +202,7 @@ module krl_major_axis
       .clk_i   (clk_i),
       .a_i     (image_a),
       .b_i     (image_b),
-      .neg_i   ('0),
+      .neg_i   (8'b0000_1111),
       .res_o   (image),
       .res_lo_o()
   );
