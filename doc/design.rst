@@ -285,7 +285,7 @@ them from there.
      - 21
      - 15
    * - Axis
-     - B1 and B2 as high and low parts
+     - The three vertex weights as high and low parts
      - 16
      - 2, or 10 with the curvature term
 
@@ -370,7 +370,7 @@ Geometry and the special-function unit
 The hit path computes in one internal float, xf: the FP32 significand with an
 11-bit exponent (bias 1023), 35 bits in all, where exponent zero is a signed
 zero and there are no denormals. Every intermediate of a screened hit lies
-between 2^-745 (an image term u·B of the major axis) and 2^555 (the curvature
+between 2^-745 (an image term u·w of the major axis) and 2^555 (the curvature
 factor 2·w_hit/D), far inside the xf range of 2^-1022 to 2^1023, so no
 operator of the hit path flushes or saturates. Each operator asserts in
 simulation that its packed result does neither unless the exact result is
@@ -551,27 +551,100 @@ inside the xf range. The sign of Σ n̂_k·d sets the signs of its
 terms, so it gives γ plus or minus the term directly, with no negation
 afterwards.
 
-For the major axis the position phase computes B1 = (d × e2)·c and
-B2 = (e1 × d)·c, the triple-product form of the barycentric weights. The Gram
-form (d·e1)(e2·e2) − (d·e2)(e1·e2) cancels badly on thin triangles, and even
-the triple products need both factors carried as high and low xf pairs,
-because a thin world triangle with an ordinary UV map magnifies any error
-across the triangle by one over the sine of its angle. So u = d × (p2 − p0),
-v = (p1 − p0) × d and c = p0 × p1 + p1 × p2 + p2 × p0 are each formed from the
-positions as one sum of products with its low part. They start as the hit
-arrives, and the weights are written in position cycle 16. The λ path keeps
-its own c from the exact edges. A nearly singular UV map magnifies the error of
-the weights themselves, so we keep each weight as the rounded sum and a low
-part, the exact remainder rounded once. For example, a map with u0 near
-−5·10^7 and the other coordinates near 10^-4 would turn the axis by 0.09 if
-the weights were rounded to 24 bits alone. All four parts go into the axis
-table unscaled. Only the ratio of the weights matters, but a common scale that
-puts the larger one in [1, 2) would push the image terms of the smaller one
-below the xf range when the two are far apart (B1 = 2^392 and B2 = 2^-596 give
-terms near 2^-1137). The attribute phase forms each image component as
-u1·B1 + u2·B2 − u0·B1 − u0·B2 from the record's UV values and both parts of
-the weights, eight products with one rounding, and normalizes the result with
-one reciprocal square root.
+For the major axis the position phase computes the barycentric weights of d
+projected in their triple-product form. With g_k = p_(k+1) − p_(k+2), the edge
+opposite vertex k (indices taken mod 3), the weight of vertex k is
+w_k = (d × g_k)·c. So w1 and w2 are the interface's B1 and B2 scaled by the
+same factor, and the three weights sum to zero. The Gram form
+(d·e1)(e2·e2) − (d·e2)(e1·e2) cancels badly on thin triangles, and even the
+triple products need both factors carried as high and low xf pairs, because a
+thin world triangle with an ordinary UV map magnifies any error across the
+triangle by one over the sine of its angle. So the side vectors s_k = d × g_k
+and c = p0 × p1 + p1 × p2 + p2 × p0 are each formed from the positions as one
+sum of products with its low part, and each weight is the sum of the products
+of their high and low parts, rounded once and kept with its low part. A nearly
+singular UV map magnifies the error of the weights themselves, which is why the
+low part is kept. For example, a map with u0 near −5·10^7 and the other
+coordinates near 10^-4 would turn the axis by 0.09 if the weights were rounded
+to 24 bits alone.
+
+Each weight comes from its own edge. Taking w0 as −(w1 + w2) fails on a
+triangle with one vertex far from the other two, where w1 and w2 nearly cancel
+and their sum falls below the error of either. For example, with p0 about
+1.7·10^19 away from p1 and p2, which lie about 3,000 apart, B1 = 9.18·10^35 and
+B1 + B2 = −1.44·10^20 (2^-52.5 of B1), and v0 = 9.2·10^21 carries that sum into
+the image. Formed from g0 = p1 − p2, w0 keeps its full accuracy.
+
+The side vectors s1 and s2 share three operators on alternate cycles, s0 has a
+fourth operator for x and y and the free odd slot of the cz operator for z, and
+w0 has a weight sum of its own beside the one for w1 and w2. Everything starts
+as the hit arrives, and the weights are written in position cycle 16. The λ
+path keeps its own c from the exact edges. All six parts go into the axis table
+unscaled. Only the ratio of the weights matters, but a common scale that puts
+the largest in [1, 2) would push the image terms of a smaller one below the xf
+range when the two are far apart (weights of 2^392 and 2^-596 give terms near
+2^-1137).
+
+The attribute phase forms each image component from the UV differences to one
+vertex, the pivot j, as (u_a − u_j)·w_a + (u_b − u_j)·w_b, where a and b are the
+other two vertices. This is eight products of the record's UV values and both
+parts of the weights, summed with one rounding, so no difference is rounded.
+Because the weights sum to zero, every pivot gives the same exact image. We
+choose, for u and v apart, the vertex whose coordinate has the smallest FP32
+exponent, as explained below. The two components are aligned to a 16-bit fixed
+point, and one reciprocal square root normalizes them.
+
+Accuracy of the major axis
+==========================
+
+The interface holds each component of the axis to 2^-10 of the exact direction
+wherever \|d projected\| ≥ 2^-10·\|d\| and a float64 evaluation of its formula
+is within 2^-12. Here we bound what the block loses. The bounds assume that
+``krl_fp_sop`` rounds the exact sum of its products once.
+
+* Each component of s_k and of c is an exact sum rounded to a high and low pair,
+  so it is within 2^-48 of its own value.
+* A weight sum drops only the product of the two low parts and rounds once more
+  to a pair, so the weight is within about 2^-46·\|s_k\|·\|c\| of w_k. In the
+  geometry testbench (``make unit``) the worst weight comes within 0.21 of
+  2^-44·\|s_k\|·\|c\|.
+* The image sum is exact and rounded once, so with pivot j its error is at most
+  2^-24·\|a\| + 2^-46·\|c\|·Σ_(k≠j) \|uv_k − uv_j\|·\|s_k\|.
+* The fixed-point steps add less than 2^-13 to each component. The alignment
+  truncates below 2^-15 of the larger component, the rsqrt mantissa is good to
+  about 2^-20 and the rounding to s1.14 adds 2^-15.
+
+An error e of the image moves each component of the unit vector by at most
+2·\|e\|/\|a\|. So the axis is within 2^-10 of the exact direction wherever
+
+   \|a\| ≥ 2^-33·\|c\|·Σ_(k≠j) \|uv_k − uv_j\|·\|d × g_k\|,
+
+that is, wherever the image cancels to no less than 2^-33 of the bound on its
+terms. Two choices keep the right-hand side small. Each weight is bounded by its
+own edge, so a vertex far from the other two only enters through the weights of
+its two long edges, with the UV differences between the near vertices. And the
+pivot has the smallest exponent, so \|uv_k − uv_j\| < 3·\|uv_k\| and the
+bound is at most three times that of the plain sum u0·w0 + u1·w1 + u2·w2, while
+a UV offset common to the three vertices cancels in the differences and adds
+nothing. In the plain sum the error would grow with the offset.
+
+A float64 evaluation of the interface's formula rounds the Gram products and the
+differences du_k to 53 bits. Its terms are larger than \|s_k\|·\|c\| by one
+over the sine of the triangle's angle, so it meets 2^-12 through accuracy only
+where the image stays above about 2^-39 of terms that are at least as large as
+ours. Where that sine is below 2^-6, or the UV values carry a common offset,
+this lies inside the bound above. For wider triangles a band of up to 2^6 in
+cancellation remains, in which float64 can be accurate while the bound does not
+promise 2^-10, because our weights keep 48 bits to its 53.
+
+Float64 can also meet 2^-12 by chance, when its own error falls along the
+larger component of the image. The far-vertex example above is such a hit.
+Float64 gets B1 + B2 wrong but returns (0.0000000074, 1.0) for the exact
+(0.000158, 1.0). The bound above holds there by a wide margin, because w0 comes
+from its own short edge, and the block returns (0.000122, 1.0) in the geometry
+testbench (``make unit``). Such hits are
+covered by tests rather than by this argument, with far-vertex triangles in the
+geometry testbench and the random ranges of ``range_random``.
 
 Cone update and reorder buffer
 ==============================
@@ -626,7 +699,8 @@ of its features. The base group is 151 bits wide. It holds w_hit as the FP32
 ``w_out``, the logs of w_hit, cd and cc (s10.20) and three flags. The scaled
 direction gives dd in [1, 12), so its log is stored as s2.20 and sign-extended
 where the cone update reads it. The q/dir group holds q1 and q2 in xf and the
-direction in FP32 (306 bits), and the F group holds F in xf (35 bits). The axis group holds the high and low parts of B1 and B2 in xf, 140
+direction in FP32 (306 bits), and the F group holds F in xf (35 bits). The
+axis group holds the high and low parts of the three vertex weights in xf, 210
 bits. The reorder-buffer row is 82 bits, plus 46 bits of minor level and major
 axis in builds with the anisotropic footprint. ``krl_pkg`` packs the result
 groups of a build into that row and unpacks them, leaving the missing fields
@@ -642,9 +716,9 @@ follows the width.
      - Minimal build
      - Form
    * - Cone tables
-     - 128 x 151, 128 x 306, 128 x 35 and 128 x 140
+     - 128 x 151, 128 x 306, 128 x 35 and 128 x 210
      - 128 x 151
-     - 3, 5, 1 and 3 register-file macros (3 in the minimal build)
+     - 3, 5, 1 and 4 register-file macros (3 in the minimal build)
    * - Dispatch info (secondary flag, status and γ)
      - 128 x 37
      - 128 x 37
