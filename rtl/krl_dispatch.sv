@@ -7,18 +7,22 @@
 // ready by its position report in the cycle before the pick (report head) and
 // a report head held from an earlier pick. Other new heads enter the queue, up
 // to two a cycle. Fill heads wait behind them, round-robin, with one pick after
-// FillShare prompt picks unless the prompt heads are short of slack. With no
-// ready head we take any ready tag from a rotating pointer.
+// FillShare prompt picks unless the prompt heads are short of slack, and at the
+// latest after GiveUpMax more. With no ready head we take any ready tag from a
+// rotating pointer.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
     parameter int unsigned FillShare = 4,
+    parameter int unsigned GiveUpMax = 128,
+    parameter int unsigned PaceEvery = 32,
     parameter int unsigned KeyW = 8,
     parameter int unsigned SlackSlots = 3,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1,
     localparam int unsigned CountW = $clog2(MaxHeads + 1),
-    localparam int unsigned ShareW = $clog2(FillShare + 1)
+    localparam int unsigned ShareW = $clog2(FillShare + 1),
+    localparam int unsigned GiveUpW = $clog2(GiveUpMax + 1)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -32,7 +36,8 @@ module krl_dispatch #(
     input  logic [   TagW-1:0] report_tag_i,
     input  logic               report_ready_i,
     output logic               disp_valid_o,
-    output logic [   TagW-1:0] disp_tag_o
+    output logic [   TagW-1:0] disp_tag_o,
+    output logic               pace_o
 );
 
   localparam logic [SlotW-1:0] LastSlot = SlotW'(MaxHeads - 1);
@@ -89,7 +94,10 @@ module krl_dispatch #(
   logic               no_slack_alone;
   logic               no_slack;
   logic               fill_share;
+  logic               fill_force;
   logic               fill_idle;
+  logic               fill_given_up;
+  logic               pace_due;
   logic               report_held;
 
   logic               pick_phase;
@@ -113,6 +121,8 @@ module krl_dispatch #(
   logic               fill_found;
   logic [   TagW-1:0] fill_tag;
   logic [ ShareW-1:0] share_q;
+  logic [GiveUpW-1:0] given_up_q;
+  logic               pace_q;
   logic               fill_due;
   logic               pick_valid_d;
   logic [   TagW-1:0] pick_tag_d;
@@ -247,8 +257,9 @@ module krl_dispatch #(
   assign pick_phase  = phase_i;
   assign fill_due    = share_q == ShareW'(FillShare);
   assign fill_share  = fill_due && !no_slack;
+  assign fill_force  = fill_due && given_up_q == GiveUpW'(GiveUpMax);
   assign fill_idle   = !prompt_found && !first_found;
-  assign pick_fill   = pick_phase && fill_found && (fill_share || fill_idle);
+  assign pick_fill   = pick_phase && fill_found && (fill_share || fill_force || fill_idle);
   assign pick_rest   = pick_phase && !pick_fill;
   assign pick_hold   = pick_rest && hold_wins;
   assign pick_report = pick_rest && report_wins;
@@ -347,6 +358,16 @@ module krl_dispatch #(
     end
   end
 
+  // Given-up shares and port pacing
+  // At one hit every two clocks every slot is taken, so a share given up
+  // would stay given up for as long as the hits keep coming. We ask the intake
+  // to skip the next accept slot on the first share given up and on every
+  // PaceEvery-th after it. One read latency later the missing record leaves a
+  // slot free, the prompt heads catch up and the share can be taken. After
+  // GiveUpMax given up we take the fill pick anyway.
+  assign fill_given_up = pick_phase && fill_found && fill_due && !pick_fill;
+  assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == '0;
+
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
   // arrives after a quiet spell never gets ahead of a waiting head at once.
@@ -357,6 +378,8 @@ module krl_dispatch #(
       any_ptr_q    <= '0;
       fill_ptr_q   <= '0;
       share_q      <= '0;
+      given_up_q   <= '0;
+      pace_q       <= 1'b0;
     end else begin
       pick_valid_q <= pick_valid_d;
       if (pick_valid_d) begin
@@ -372,11 +395,23 @@ module krl_dispatch #(
       end else if ((pick_hold || pick_report || pick_queue || pick_new) && !fill_due) begin
         share_q <= share_q + ShareW'(1);
       end
+      if (!fill_found || pick_fill) begin
+        given_up_q <= '0;
+      end else if (fill_given_up) begin
+        given_up_q <= given_up_q + GiveUpW'(1);
+      end
+      pace_q <= fill_given_up && pace_due;
     end
   end
 
   assign disp_valid_o = pick_valid_q;
   assign disp_tag_o   = pick_tag_q;
+  assign pace_o       = pace_q;
+
+  if (PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 || PaceEvery > GiveUpMax + 1)
+  begin : gen_bad_pace
+    $error("krl_dispatch: PaceEvery must be a power of two no larger than GiveUpMax + 1");
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -384,8 +419,6 @@ module krl_dispatch #(
   logic [NumTags-1:0] disp_vec_q;
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] held_vec;
-  logic               fill_deferred;
-  logic               fill_deferred_q;
   logic [   KeyW-1:0] prompt_key;
   logic [   KeyW-1:0] prompt_age;
   logic [        1:0] prompt_count;
@@ -466,7 +499,14 @@ module krl_dispatch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & fill_i) == '0);
   fill_behind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_fill && (prompt_found || first_found) |-> fill_due && !no_slack);
+    pick_fill && (prompt_found || first_found) |-> fill_due && (!no_slack || fill_force));
+  given_up_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(given_up_q) <= GiveUpMax && (given_up_q == '0 || fill_due));
+  pace_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_given_up && pace_due |=> pace_o);
+  pace_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pace_o |-> !phase_i);
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_phase && fill_found && fill_due && !no_slack |-> pick_fill);
@@ -505,27 +545,15 @@ module krl_dispatch #(
   // A head left behind in the new-head set can be overtaken by newer heads,
   // so we allow half as many picks again as there are other heads, and one
   // fill pick per FillShare head picks. A fill head can see every other tag
-  // picked ahead of it, each after at most FillShare other picks. A fill pick
-  // given up to prompt heads short of slack adds its two cycles to the
-  // fill bound, because a steady stream of such heads holds the fill class
-  // for as long as it lasts. The formal harness proves the fill bound, and a
-  // tighter one for other heads, at its small sizes.
+  // picked ahead of it, each after at most FillShare + GiveUpMax other picks.
+  // The formal harness proves the fill bound, and a tighter one for other
+  // heads, at its small sizes.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
-  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
+  localparam int unsigned FillWaitMax = 2 * (FillShare + GiveUpMax + 1) * NumTags;
   localparam int unsigned HeadWaitW = $clog2(FillWaitMax + 2);
 
   logic [HeadWaitW-1:0] wait_q[NumTags];
-
-  assign fill_deferred = pick_phase && fill_found && fill_due && no_slack;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_deferred_q <= 1'b0;
-    end else begin
-      fill_deferred_q <= fill_deferred;
-    end
-  end
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_head_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -533,8 +561,7 @@ module krl_dispatch #(
         wait_q[t] <= '0;
       end else if (!head_ready[t] || disp_vec[t]) begin
         wait_q[t] <= '0;
-      end else if (!(fill_i[t] && (fill_deferred || fill_deferred_q))
-          && 32'(wait_q[t]) <= FillWaitMax) begin
+      end else if (32'(wait_q[t]) <= FillWaitMax) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end
     end

@@ -113,6 +113,7 @@ module krl_intake
   krl_status_e               screen_status;
   logic                      screen_ok;
   logic                      ready_q;
+  logic                      pace;
   logic                      accept;
 
   logic                      append_valid_q;
@@ -189,6 +190,8 @@ module krl_intake
   assign screen_ok = !status_is_error(screen_status);
 
   // Accept
+  // The dispatcher can ask us to skip one accept slot, when it has given up a
+  // share of the fill class, so that the prompt heads get a free slot later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -197,7 +200,7 @@ module krl_intake
     end
   end
 
-  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i;
+  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !pace;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
   // Descriptor lookup and attribute read in the accept cycle
@@ -411,7 +414,8 @@ module krl_intake
       .report_tag_i  (report_tag_q),
       .report_ready_i(report_ready),
       .disp_valid_o  (disp_valid_o),
-      .disp_tag_o    (disp_tag_o)
+      .disp_tag_o    (disp_tag_o),
+      .pace_o        (pace)
   );
 
   // Secondary flag, screening status and cone spread, written at accept

@@ -26,6 +26,8 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
+  localparam int GiveUpMax = 128;
+  localparam int PaceEvery = 32;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
   // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
   // cycle after RLAST and the response leaves attr_end + 5 cycles after the
@@ -41,6 +43,13 @@ module tb_krl_intake;
   localparam int StreamFill = 20;
   localparam int LateFills = 8;
   localparam int LateFillCycle = 40;
+  localparam int FillStreamHits = 1400;
+  localparam int FillStreamFill = 100;
+  // Each fill pick waits at most FillShare prompt picks, then gives up its
+  // share until the skipped accept slot comes back as a free slot one read
+  // later, plus a few slots for the queue to catch up.
+  localparam int FillStreamSlots = FillShare + StreamRead / 2 + 4;
+  localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
@@ -248,26 +257,26 @@ module tb_krl_intake;
   end
 
   // Model state
-  test_t        tests              [                 $];
+  test_t        tests                [                 $];
   test_t        cfg;
   int           test_index;
   int           test_cyc;
   int           cyc;
   int           errors;
-  tag_model_t   tm                 [           NumTags];
-  accept_t      exp_attr           [                 $];
-  accept_t      exp_append         [                 $];
-  accept_t      exp_pos            [                 $];
-  pending_t     fetch_pending      [                 $];
-  pending_t     desc_pending       [                 $];
-  pending_t     pos_pending        [                 $];
-  group_event_t group_writes       [                 $];
-  group_event_t group_reads        [                 $];
-  int           warp_list          [          NumWarps] [$];
+  tag_model_t   tm                   [           NumTags];
+  accept_t      exp_attr             [                 $];
+  accept_t      exp_append           [                 $];
+  accept_t      exp_pos              [                 $];
+  pending_t     fetch_pending        [                 $];
+  pending_t     desc_pending         [                 $];
+  pending_t     pos_pending          [                 $];
+  group_event_t group_writes         [                 $];
+  group_event_t group_reads          [                 $];
+  int           warp_list            [          NumWarps] [$];
   int           free_count;
   int           free_count_prev;
-  int           head_queue         [                 $];
-  int           head_queue_key     [                 $];
+  int           head_queue           [                 $];
+  int           head_queue_key       [                 $];
   tag_vec_t     head_seen;
   int           slot;
   bit           hold_valid;
@@ -277,6 +286,10 @@ module tb_krl_intake;
   int           any_ptr;
   int           fill_ptr;
   int           share;
+  int           given_up;
+  bit           pace_expected;
+  int           fill_stream_wait_max;
+  int           fill_stream_picks;
   int           burst_sent;
   int           burst_tag;
   int           burst_left;
@@ -298,7 +311,7 @@ module tb_krl_intake;
   int           errored_hits;
   int           idle_samples;
   int           idle_latency_max;
-  int           idle_latency_hist  [IdleLatencyBound+2];
+  int           idle_latency_hist    [IdleLatencyBound+2];
   int           head_wait_max;
   int           any_wait_max;
   int           throughput_accepts;
@@ -306,6 +319,8 @@ module tb_krl_intake;
   int           report_picks;
   int           hold_picks;
   int           fill_deferrals;
+  int           paced_slots;
+  int           forced_picks;
   int           group_checks;
   int           reset_before_base;
 
@@ -502,6 +517,10 @@ module tb_krl_intake;
     any_ptr = 0;
     fill_ptr = 0;
     share = 0;
+    given_up = 0;
+    pace_expected = 1'b0;
+    fill_stream_wait_max = 0;
+    fill_stream_picks = 0;
     burst_sent = 0;
     burst_tag = Never;
     burst_left = Never;
@@ -519,7 +538,8 @@ module tb_krl_intake;
   task automatic drive_reset();
     krl_hit_req_t req;
     req = draw_request();
-    if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream"}) begin
+    if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream",
+                         "fill stream"}) begin
       req.warp   = '0;
       burst_sent = 1;
     end
@@ -560,9 +580,12 @@ module tb_krl_intake;
     // Accept and lookup
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
-    if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready) begin
+    if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready &&
+        !pace_expected) begin
       fail("not ready with a tag free since the last cycle");
     end
+    if (pace_expected && hit_req_ready) fail("ready in a slot skipped for the fill class");
+    pace_expected   = 1'b0;
     free_count_prev = free_count;
     if (first_after_reset && hit_req_ready) fail("ready in the first cycle after reset");
     if (accept && test_cyc < 2) fail("hit accepted before the second even cycle after reset");
@@ -603,6 +626,9 @@ module tb_krl_intake;
         if (cfg.name == "late stream" && hit_req.warp < WarpW'(LateFills)) begin
           desc_pending[$].due = cyc - test_cyc + LateFillCycle;
         end
+        if (cfg.name == "fill stream" && hit_req.warp < WarpW'(LateFills)) begin
+          desc_pending[$].due = cyc - test_cyc + FillStreamFill;
+        end
         // Every sixth hit of the cached stream waits for a fill
         if (cfg.name == "cached stream" && accepts_test % 6 == 0) begin
           desc_pending[$].due = cyc + StreamFill;
@@ -636,6 +662,9 @@ module tb_krl_intake;
         if (cfg.name inside {"screened stream", "cached stream"} && entry.warp == '0) begin
           fetch_pending[$].due = cyc + StreamRead;
           burst_tag = entry.tag;
+        end
+        if (cfg.name == "fill stream" && entry.warp >= WarpW'(LateFills)) begin
+          fetch_pending[$].due = cyc + StreamRead;
         end
       end
     end
@@ -775,6 +804,7 @@ module tb_krl_intake;
                "cached head left %0d cycles after its record, behind screened hits", stream_wait));
         end
       end
+      if (cfg.name == "fill stream" && tm[t].fill) check_fill_stream_pick(t);
     end
 
     // Dispatch info
@@ -839,6 +869,7 @@ module tb_krl_intake;
     int prompt_key;
     bit no_slack;
     bit prompt_pick;
+    bit give_up;
     ready = '0;
     fill_heads = '0;
     count = 0;
@@ -897,12 +928,13 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      if (fill_heads != 0 && share == FillShare && no_slack) fill_deferrals++;
-      if (fill_heads != 0 && ((share == FillShare && !no_slack) ||
+      give_up = fill_heads != 0 && share == FillShare && no_slack && given_up != GiveUpMax;
+      if (fill_heads != 0 && ((share == FillShare && !give_up) ||
                               (!prompt_found && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
         fill_ptr = (pick + 1) % NumTags;
         fill_pick = 1'b1;
+        if (share == FillShare && no_slack) forced_picks++;
       end else if (hold_wins) begin
         pick = hold_tag;
         prompt_pick = 1'b1;
@@ -923,7 +955,16 @@ module tb_krl_intake;
         any_ptr = (pick + 1) % NumTags;
       end
       if (prompt_pick && share < FillShare) share++;
-      if (prompt_pick && tm[pick].ok && cfg.name inside {"screened stream", "cached stream"}) begin
+      if (give_up) begin
+        fill_deferrals++;
+        if ((given_up & (PaceEvery - 1)) == 0) begin
+          pace_expected = 1'b1;
+          paced_slots++;
+        end
+        given_up++;
+      end
+      if (prompt_pick && tm[pick].ok &&
+          cfg.name inside {"screened stream", "cached stream", "fill stream"}) begin
         check_stream_pick(pick);
       end
 
@@ -937,7 +978,10 @@ module tb_krl_intake;
         hold_valid = 1'b0;
       end
     end
-    if (fill_heads == 0 || fill_pick) share = 0;
+    if (fill_heads == 0 || fill_pick) begin
+      share = 0;
+      given_up = 0;
+    end
 
     if (new_tags.size() != 0 && !(pick != Never && fresh[pick])) begin
       head_queue.push_back(new_tags.pop_front());
@@ -1000,6 +1044,19 @@ module tb_krl_intake;
     end
   endtask
 
+  // In the fill stream a head released by the fill must leave within a bound
+  // that does not grow with the stream
+  task automatic check_fill_stream_pick(int t);
+    int waited;
+    waited = cyc - tm[t].desc_cyc;
+    fill_stream_picks++;
+    if (waited > fill_stream_wait_max) fill_stream_wait_max = waited;
+    if (waited > FillStreamBound) begin
+      fail($sformatf(
+           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, FillStreamBound));
+    end
+  endtask
+
   task automatic record_wait(int t, bit head);
     int last_event;
     int latency;
@@ -1037,18 +1094,19 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= BurstHeads;
         hit_req <= req;
         if (burst_sent <= BurstHeads) burst_sent++;
-      end else if (cfg.name inside {"screened stream", "cached stream", "late stream"}) begin
+      end else if (cfg.name inside {"screened stream", "cached stream", "late stream",
+                                    "fill stream"}) begin
         krl_hit_req_t req;
         req = draw_request();
         req.warp = WarpW'(1 + (burst_sent - 1) % (NumWarps - 1));
-        if (cfg.name == "late stream") begin
+        if (cfg.name inside {"late stream", "fill stream"}) begin
           req.warp = WarpW'(burst_sent < LateFills ? burst_sent :
                                 LateFills + (burst_sent - LateFills) % (NumWarps - LateFills));
         end
         if (cfg.name == "screened stream") req.w = QuietNan;
-        hit_req_valid <= burst_sent <= StreamHits;
+        hit_req_valid <= burst_sent <= (cfg.name == "fill stream" ? FillStreamHits : StreamHits);
         hit_req <= req;
-        if (burst_sent <= StreamHits) burst_sent++;
+        if (burst_sent <= (cfg.name == "fill stream" ? FillStreamHits : StreamHits)) burst_sent++;
       end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
@@ -1063,7 +1121,8 @@ module tb_krl_intake;
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
-          !(cfg.name inside {"screened stream", "cached stream", "late stream"} && attr_done_valid) &&
+          !(cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream"} &&
+            attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
       end
@@ -1236,11 +1295,14 @@ module tb_krl_intake;
     tests.push_back('{"cached stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"late stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, SlackSlots, SlackSlots,
                     2, 6, 0});
+    tests.push_back('{"fill stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
     hold_picks = 0;
     fill_deferrals = 0;
+    paced_slots = 0;
+    forced_picks = 0;
     group_checks = 0;
     reset_before_base = 0;
     cyc = 0;
@@ -1274,6 +1336,14 @@ module tb_krl_intake;
             "  cached head left %0d cycles after its record, latest pick %0d slots after a key",
             stream_wait, stream_age_max);
       end
+      if (cfg.name == "fill stream") begin
+        if (fill_stream_picks != LateFills) begin
+          fail($sformatf("%0d of %0d fill heads left", fill_stream_picks, LateFills));
+        end
+        $display("  fill heads left at most %0d cycles after their fill, bound %0d",
+                 fill_stream_wait_max, FillStreamBound);
+        $display("  latest prompt pick %0d slots after a key", stream_age_max);
+      end
     end
 
     rst_n <= 1'b0;
@@ -1291,6 +1361,8 @@ module tb_krl_intake;
              any_wait_max);
     $display("report picks %0d, held report picks %0d, fill picks given up %0d", report_picks,
              hold_picks, fill_deferrals);
+    $display("accept slots skipped for the fill class %0d, fill picks forced %0d", paced_slots,
+             forced_picks);
     $display("group reads checked %0d", group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
