@@ -16,6 +16,7 @@ module krl_dispatch #(
     parameter int unsigned FillShare = 4,
     parameter int unsigned GiveUpMax = 128,
     parameter int unsigned PaceEvery = 32,
+    parameter int unsigned PaceAfter = 8,
     parameter int unsigned KeyW = 8,
     parameter int unsigned SlackSlots = 3,
     localparam int unsigned TagW = $clog2(NumTags),
@@ -360,13 +361,15 @@ module krl_dispatch #(
 
   // Given-up shares and port pacing
   // At one hit every two clocks every slot is taken, so a share given up
-  // would stay given up for as long as the hits keep coming. We ask the intake
-  // to skip the next accept slot on the first share given up and on every
-  // PaceEvery-th after it. One read latency later the missing record leaves a
-  // slot free, the prompt heads catch up and the share can be taken. After
-  // GiveUpMax given up we take the fill pick anyway.
+  // would stay given up for as long as the hits keep coming. Once PaceAfter
+  // picks have given it up, and after every PaceEvery more, we ask the intake
+  // to skip the next accept slot. One read latency later the missing record
+  // leaves a slot free, the prompt heads catch up and the share can be taken.
+  // We wait PaceAfter picks first because gaps in the R channel usually let
+  // the share through by then. After GiveUpMax given up we take the fill pick
+  // anyway.
   assign fill_given_up = pick_phase && fill_found && fill_due && !pick_fill;
-  assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == '0;
+  assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == GiveUpW'(PaceAfter);
 
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
@@ -408,9 +411,9 @@ module krl_dispatch #(
   assign disp_tag_o   = pick_tag_q;
   assign pace_o       = pace_q;
 
-  if (PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 || PaceEvery > GiveUpMax + 1)
-  begin : gen_bad_pace
-    $error("krl_dispatch: PaceEvery must be a power of two no larger than GiveUpMax + 1");
+  if (PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 || PaceEvery > GiveUpMax + 1 ||
+      PaceAfter >= PaceEvery) begin : gen_bad_pace
+    $error("krl_dispatch: PaceEvery must be a power of two up to GiveUpMax + 1, above PaceAfter");
   end
 
   // Assertions

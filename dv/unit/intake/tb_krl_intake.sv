@@ -28,6 +28,7 @@ module tb_krl_intake;
   localparam int FillShare = 4;
   localparam int GiveUpMax = 128;
   localparam int PaceEvery = 32;
+  localparam int PaceAfter = 8;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
   // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
   // cycle after RLAST and the response leaves attr_end + 5 cycles after the
@@ -46,9 +47,9 @@ module tb_krl_intake;
   localparam int FillStreamHits = 1400;
   localparam int FillStreamFill = 100;
   // Each fill pick waits at most FillShare prompt picks, then gives up its
-  // share until the skipped accept slot comes back as a free slot one read
-  // later, plus a few slots for the queue to catch up.
-  localparam int FillStreamSlots = FillShare + StreamRead / 2 + 4;
+  // share PaceAfter times and until the skipped accept slot comes back as a
+  // free slot one read later, plus a few slots for the queue to catch up.
+  localparam int FillStreamSlots = FillShare + PaceAfter + StreamRead / 2 + 4;
   localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
@@ -957,7 +958,7 @@ module tb_krl_intake;
       if (prompt_pick && share < FillShare) share++;
       if (give_up) begin
         fill_deferrals++;
-        if ((given_up & (PaceEvery - 1)) == 0) begin
+        if ((given_up & (PaceEvery - 1)) == PaceAfter) begin
           pace_expected = 1'b1;
           paced_slots++;
         end
