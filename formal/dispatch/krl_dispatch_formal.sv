@@ -15,6 +15,9 @@ module krl_dispatch_formal
     localparam int unsigned MaxHeads = (Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags,
 `endif
     localparam int unsigned FillShare = 2,
+    localparam int unsigned GiveUpMax = 1,
+    localparam int unsigned PaceEvery = 1,
+    localparam int unsigned PaceAfter = 0,
     localparam int unsigned KeyW = 5,
     localparam int unsigned SlackSlots = 1,
     localparam int unsigned KeyLead = 2,
@@ -34,13 +37,15 @@ module krl_dispatch_formal
   // Wait bounds in cycles
   // A ready head outside the fill class waits at most one pick per other ready head, and a
   // fill head takes one of those picks after every FillShare of them. A fill head can see each
-  // other tag picked ahead of it once, and every FillShare + 1 picks hold a fill pick. The two
-  // cycles of a fill pick given up to heads short of slack are not counted for fill heads.
+  // other tag picked ahead of it once, and every FillShare + GiveUpMax + 1 picks hold a fill
+  // pick, because a share given up GiveUpMax times is taken anyway. The dispatcher alone keeps
+  // these bounds, so the harness assumes nothing about the intake's pacing of the hit port.
   localparam int unsigned HeadWaitMax = 2 * (MaxHeads + (MaxHeads - 1) / FillShare);
-  localparam int unsigned FillWaitMax = 2 * (FillShare + 1) * NumTags;
+  localparam int unsigned FillWaitMax = 2 * (FillShare + GiveUpMax + 1) * NumTags;
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
   logic               disp_valid;
+  logic               pace;
   logic [   TagW-1:0] disp_tag;
   logic [   KeyW-1:0] slot_q;
   logic [   KeyW-1:0] key_q      [NumTags];
@@ -51,6 +56,9 @@ module krl_dispatch_formal
       .NumTags   (NumTags),
       .MaxHeads  (MaxHeads),
       .FillShare (FillShare),
+      .GiveUpMax (GiveUpMax),
+      .PaceEvery (PaceEvery),
+      .PaceAfter (PaceAfter),
       .KeyW      (KeyW),
       .SlackSlots(SlackSlots)
   ) u_dut (
@@ -66,7 +74,8 @@ module krl_dispatch_formal
       .report_tag_i  (report_tag_i),
       .report_ready_i(ready_i[report_tag_i] && !fill_i[report_tag_i]),
       .disp_valid_o  (disp_valid),
-      .disp_tag_o    (disp_tag)
+      .disp_tag_o    (disp_tag),
+      .pace_o        (pace)
   );
 
   // Reset first
@@ -186,29 +195,36 @@ module krl_dispatch_formal
   key_lead_m :
   assume property (@(posedge clk_i) (key_aged & head_i & ~ready_i) == '0);
 
-  // Cycles the watched tag has waited as a ready head, with the cycles of a fill pick given up
-  // to heads short of slack left out for fill heads
+  // Cycles the watched tag has waited as a ready head
   logic [WaitW-1:0] wait_q;
-  logic             deferred;
-  logic             deferred_q;
-
-  assign deferred = u_dut.pick_phase && u_dut.fill_found && u_dut.fill_due && u_dut.no_slack;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deferred_q <= 1'b0;
-    end else begin
-      deferred_q <= deferred;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else if (!watch_wait) begin
       wait_q <= '0;
-    end else if (!(fill_i[watch_tag] && (deferred || deferred_q)) && wait_q != '1) begin
+    end else if (wait_q != '1) begin
       wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // Rotating picks of other tags while the watched tag is ready and not a head
+  // Such a tag leaves only in a pick with no ready head, and then by the NumTags-th one. Its
+  // wait in cycles comes from its warp, which makes it a head once the tags ahead retire.
+  logic       any_wait;
+  logic       any_pick;
+  logic [7:0] any_picks_q;
+
+  assign any_wait = ready_i[watch_tag] && !head_i[watch_tag] && !watch_disp;
+  assign any_pick = u_dut.pick_any && !u_dut.pick_fill && u_dut.any_tag != watch_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_picks_q <= '0;
+    end else if (!any_wait) begin
+      any_picks_q <= '0;
+    end else if (any_pick && any_picks_q != '1) begin
+      any_picks_q <= any_picks_q + 1'b1;
     end
   end
 
@@ -219,20 +235,28 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || fill_i[watch_tag] || 32'(wait_q) <= HeadWaitMax);
   fill_wait_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) <= FillWaitMax);
+  any_wait_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(any_picks_q) < NumTags);
 
   // Picks the watched fill head can still wait, which lets the induction close early. Every
   // other fill head picked before it lies between the fill pointer and it, and each fill pick
-  // comes after at most FillShare other picks.
+  // comes after at most FillShare other picks and GiveUpMax given up.
   logic [TagW-1:0] fill_rank;
   logic [31:0] fill_picks_left;
+  logic [TagW-1:0] any_rank;
 
   assign fill_rank = watch_tag - u_dut.fill_ptr_q;
-  assign fill_picks_left = 32'(fill_rank) * (FillShare + 1) + FillShare - 32'(u_dut.share_q) + 1;
+  assign fill_picks_left = 32'(fill_rank) * (FillShare + GiveUpMax + 1) + FillShare -
+      32'(u_dut.share_q) + GiveUpMax - 32'(u_dut.given_up_q) + 1;
+  assign any_rank = watch_tag - u_dut.any_ptr_q;
 
   fill_rank_a :
   assert property (@(posedge clk_i)
     !rst_ni || !watch_wait || !fill_i[watch_tag] ||
-      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) - 32'(deferred_q) <= FillWaitMax);
+      32'(wait_q) + 2 * fill_picks_left - 32'(phase_i) <= FillWaitMax);
+  any_rank_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || !any_wait || 32'(any_picks_q) + 32'(any_rank) < NumTags);
 
   // Queue invariants, which help the proof and read the dispatcher's own state
   localparam int unsigned SlotW = (MaxHeads > 1) ? $clog2(MaxHeads) : 1;
@@ -271,6 +295,10 @@ module krl_dispatch_formal
 
   share_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.share_q) <= FillShare);
+  given_up_a :
+  assert property (@(posedge clk_i)
+    !rst_ni || (32'(u_dut.given_up_q) <= GiveUpMax &&
+      (u_dut.given_up_q == '0 || 32'(u_dut.share_q) == FillShare)));
   queue_prompt_a :
   assert property (@(posedge clk_i) !rst_ni || !started_q || (queued & fill_q) == '0);
   count_a :
@@ -328,13 +356,16 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || !started_q || prompt_old == '0);
 
   // The bounds are reached, except that with more than two heads the head bound is two cycles
-  // above the longest wait the cover run finds
+  // above the longest wait the cover run finds, and that with two heads no share is given up,
+  // because that takes a third head beside the fill head and the one picked
   localparam int unsigned HeadWaitSeen = (MaxHeads > 2) ? HeadWaitMax - 2 : HeadWaitMax;
+  localparam int unsigned FillWaitSeen =
+      (MaxHeads > 2) ? FillWaitMax : 2 * (FillShare + 1) * NumTags;
 
   head_wait_c :
   cover property (@(posedge clk_i) rst_ni && !fill_i[watch_tag] && 32'(wait_q) == HeadWaitSeen);
   fill_wait_c :
-  cover property (@(posedge clk_i) rst_ni && fill_i[watch_tag] && 32'(wait_q) == FillWaitMax);
+  cover property (@(posedge clk_i) rst_ni && fill_i[watch_tag] && 32'(wait_q) == FillWaitSeen);
 
   // A fill head takes its share while another head waits
   fill_share_c :
@@ -349,13 +380,16 @@ module krl_dispatch_formal
   cover property (@(posedge clk_i) rst_ni && u_dut.pick_hold);
 `endif
 
-  // More new heads than enter the queue in one cycle, and a fill pick given up to heads short
-  // of slack, which takes a third head beside the fill head and the one picked
+  // More new heads than enter the queue in one cycle, a fill pick given up to heads short of
+  // slack, which takes a third head beside the fill head and the one picked, and a fill pick
+  // taken anyway after that
   if (MaxHeads > 2) begin : gen_burst_cover
     head_burst_c :
     cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
-    fill_deferred_c :
-    cover property (@(posedge clk_i) rst_ni && deferred);
+    fill_given_up_c :
+    cover property (@(posedge clk_i) rst_ni && pace);
+    fill_forced_c :
+    cover property (@(posedge clk_i) rst_ni && u_dut.pick_fill && u_dut.no_slack);
   end
 
 endmodule
