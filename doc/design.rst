@@ -114,8 +114,9 @@ Units
 Intake and dispatch
 ===================
 
-The intake accepts a hit on an even cycle when a tag is free and the
-descriptor cache can take a lookup. Screening is combinational, so the lookup
+The intake accepts a hit on an even cycle when a tag is free, the
+descriptor cache can take a lookup and the dispatcher has not asked for the
+slot to be skipped (see below). Screening is combinational, so the lookup
 and the attribute read request leave in the accept cycle itself, and ARVALID
 rises one cycle later. The warp-list append follows one cycle after acceptance
 and the position phase starts on the next even cycle, two cycles after
@@ -174,7 +175,7 @@ found the hold taken. Each odd cycle picks the first of these that exists:
 
 #. a fill head, when one has waited while ``FillShare`` (4) prompt heads were
    picked in a row, unless the prompt heads of the next item are short of
-   slack;
+   slack and the share has been given up fewer than ``GiveUpMax`` (128) times;
 #. the prompt head with the earliest key of the held head, the report head and
    the queue front, with ties going in that order;
 #. the lowest new prompt head;
@@ -190,7 +191,7 @@ leave it 70% of the cycle. The intake therefore finds the report head's ready
 and class bits from its registered state and a compare of the record tag with
 the report tag, and the slack rule is evaluated for both cases of the report
 head before it is known. On the current RTL ``make synth SYNTH_TOP=krl_intake``
-leaves 233 ps of setup slack on the record event's worst path.
+leaves 212 ps of setup slack on the record event's worst path.
 
 For example, let hit H of warp 0 have a cached descriptor and a 60-cycle read,
 while warps 1 to 31 send a cached hit with a 2-cycle read every even cycle.
@@ -207,13 +208,33 @@ A fill pick delays each of the held head, the report head and the queue front
 by one slot, and whichever goes first delays the others by one more. We
 therefore take it only when the candidate with the earliest key has at least
 one slot to spare (S minus the slots since its key) for each candidate present.
-While the prompt heads are that short of slack the fill class waits, so a
-stream of hits that keeps the R channel busy holds it for as long as the stream
-lasts. A fill head does not count as delayed during such picks, and its bound
-below leaves them out. For example, a fill may release the heads of warps 0 to
-30 together, which takes 62 cycles to dispatch. If warp 31 gets the RLAST of a
-hit whose descriptor was cached a few cycles later, that head takes the next
-pick, ahead of every fill head still waiting.
+Otherwise the share is given up for that pick and stays due. While hits are
+accepted one every two clocks every slot is taken, so the prompt heads would
+never catch up by themselves. The dispatcher therefore has the intake hold
+``hit_req_ready_o`` low in the next accept slot once a share has been given up
+8 times (``PaceAfter``), and again after every further 32 (``PaceEvery``). One
+read latency later a record is missing from the R channel, the oldest prompt
+head is picked with no new one behind it, and the share can be taken. We wait
+for 8 because with random read latencies the R channel's own gaps nearly
+always let the share through sooner, and a skipped slot costs the sustained
+rate. A share given up 128 times (``GiveUpMax``, 256 cycles) is taken anyway.
+That is longer than any read that the rate target allows, so the forced pick
+comes only when a skipped slot has not come back as a free pick slot in that
+time, and only then can it push a prompt head past its S slots.
+
+For example, let warps 24 to 31 wait on one fill while warps 0 to 23 send
+cached hits with 60-cycle reads every even cycle. Every record makes a prompt
+head that is picked in its own slot. When the fill releases the eight heads,
+the first two shares are taken, which leaves the queue two heads deep, and the
+third is given up. After 8 picks the intake skips one accept slot, a slot
+without a record follows 60 cycles later, and the share is taken at the next
+pick. Each released head therefore waits about one read latency rather than
+for as long as the stream lasts, and the stream loses one accepted hit for each
+of them. If a fill
+instead releases the heads of warps 0 to 30 together, which takes 62 cycles to
+dispatch, and warp 31 gets the RLAST of a hit whose descriptor was cached a few
+cycles later, that head takes the next pick, ahead of every fill head still
+waiting.
 
 Each cycle the two new prompt heads with the lowest and highest tag enter the
 queue. When the queue, the hold and the report head are empty the pick takes
@@ -229,17 +250,17 @@ A tag that is not a head is picked only when no head is ready. It leaves within
 its class's bound once the tags ahead of it in its warp retire and it becomes
 the head. The RTL asserts the following waits of a ready head, counted in
 cycles from the first cycle it is a ready head to its dispatch, with H the
-number of warps (32) and T the number of tags (128). The fill bound leaves out
-the two cycles of every fill pick given up to short prompt heads. At its small
-sizes the formal proof reaches the fill bound and gives a tighter one for
-prompt heads.
+number of warps (32) and T the number of tags (128). A fill head sees at most
+T picks of other fill heads, and every ``FillShare`` + ``GiveUpMax`` + 1 picks
+hold one fill pick. At its small sizes the formal proof reaches the fill bound
+and gives a tighter one for prompt heads.
 
 .. csv-table:: Wait bounds of ready heads
    :header: "Class", "Bound (cycles)", "Default build"
    :widths: 20, 50, 30
 
    "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
-   "Fill head", "10T, plus 2 per fill pick given up", "1,280 plus 2 per pick given up"
+   "Fill head", "2 × (``FillShare`` + ``GiveUpMax`` + 1) × T", "34,048"
 
 At dispatch the record, the descriptor and the dispatch info are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd

@@ -170,6 +170,15 @@ both high. The traversal unit must hold a request stable until it is accepted.
 after reset), so at most one hit is accepted every two clocks. Ready is also
 low while no tag is free or while the descriptor cache cannot take a lookup.
 
+Ready is also held low in single even cycles to make room for hits that
+waited for a descriptor fill or carry an error status. While such hits are
+ready at the heads of their ordering domains, they get at least one dispatch
+slot in five, unless the other hits need those slots to meet the latency limit
+below. When they have been held back that way for 16 cycles, ready is low in
+the next even cycle, and again in every 64th cycle after that while they are
+still held back. Two such cycles are at least 28 cycles apart, so at most one
+accept in 14 is lost, and only while such a hit waits.
+
 .. csv-table:: ``krl_hit_req_t``
    :header: "Field", "Bits", "Meaning"
    :widths: 14, 8, 78
@@ -619,3 +628,16 @@ latency after the hit is accepted. The read latency is counted from the
 cycle after the hit is accepted to its RLAST handshake, so cycles in which
 ``ARREADY`` is held low count as read latency. For example, a hit whose read
 takes 120 cycles returns at most 160 cycles after acceptance.
+
+Every hit is answered within a bound that does not depend on how long other
+hits keep arriving. With the texture unit ready, its response handshake comes
+at most 34,304 cycles after the latest of these events:
+
+* its acceptance,
+* its RLAST handshake, if it sends a read,
+* the R handshake of the descriptor read that it waits for, if any,
+* the response handshake of the previous hit of its ordering domain.
+
+Nearly all of the bound is the wait of hits that a fill released, or that
+carry an error status, while other hits keep every dispatch slot busy. One of
+them is dispatched at least once every 266 cycles while they wait.
