@@ -7,14 +7,15 @@
 // ready by its position report in the cycle before the pick (report head) and
 // a report head held from an earlier pick. Other new heads enter the queue, up
 // to two a cycle. Fill heads wait behind them, round-robin, with one pick after
-// FillShare prompt picks unless the prompt heads are short of slack, and at the
-// latest after GiveUpMax more. With no ready head we take any ready tag from a
-// rotating pointer.
+// FillShare prompt picks unless the prompt heads are short of slack. With no
+// ready head we take any ready tag from a rotating pointer. A fill share given
+// up GiveUpMax times closes the hit port until no fill head waits, so the
+// prompt heads run out and the share is taken without cutting into their slack.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
     parameter int unsigned FillShare = 4,
-    parameter int unsigned GiveUpMax = 128,
+    parameter int unsigned GiveUpMax = 64,
     parameter int unsigned PaceEvery = 32,
     parameter int unsigned PaceAfter = 8,
     parameter int unsigned KeyW = 8,
@@ -38,7 +39,8 @@ module krl_dispatch #(
     input  logic               report_ready_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o,
-    output logic               pace_o
+    output logic               pace_o,
+    output logic               close_o
 );
 
   localparam logic [SlotW-1:0] LastSlot = SlotW'(MaxHeads - 1);
@@ -95,10 +97,10 @@ module krl_dispatch #(
   logic               no_slack_alone;
   logic               no_slack;
   logic               fill_share;
-  logic               fill_force;
   logic               fill_idle;
   logic               fill_given_up;
   logic               pace_due;
+  logic               close_set;
   logic               report_held;
 
   logic               pick_phase;
@@ -124,6 +126,7 @@ module krl_dispatch #(
   logic [ ShareW-1:0] share_q;
   logic [GiveUpW-1:0] given_up_q;
   logic               pace_q;
+  logic               close_q;
   logic               fill_due;
   logic               pick_valid_d;
   logic [   TagW-1:0] pick_tag_d;
@@ -258,9 +261,8 @@ module krl_dispatch #(
   assign pick_phase  = phase_i;
   assign fill_due    = share_q == ShareW'(FillShare);
   assign fill_share  = fill_due && !no_slack;
-  assign fill_force  = fill_due && given_up_q == GiveUpW'(GiveUpMax);
   assign fill_idle   = !prompt_found && !first_found;
-  assign pick_fill   = pick_phase && fill_found && (fill_share || fill_force || fill_idle);
+  assign pick_fill   = pick_phase && fill_found && (fill_share || fill_idle);
   assign pick_rest   = pick_phase && !pick_fill;
   assign pick_hold   = pick_rest && hold_wins;
   assign pick_report = pick_rest && report_wins;
@@ -366,10 +368,16 @@ module krl_dispatch #(
   // to skip the next accept slot. One read latency later the missing record
   // leaves a slot free, the prompt heads catch up and the share can be taken.
   // We wait PaceAfter picks first because gaps in the R channel usually let
-  // the share through by then. After GiveUpMax given up we take the fill pick
-  // anyway.
+  // the share through by then.
+  //
+  // If the R channel stays busy anyway, the GiveUpMax-th given-up pick closes
+  // the hit port until no fill head is left. Every pick then dispatches a tag
+  // that cannot come back while the port is closed, so within NumTags picks
+  // the prompt heads run out and every fill head leaves. We never force a fill
+  // pick, because that would take a slot a prompt head needs for its latency.
   assign fill_given_up = pick_phase && fill_found && fill_due && !pick_fill;
   assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == GiveUpW'(PaceAfter);
+  assign close_set = fill_given_up && given_up_q == GiveUpW'(GiveUpMax - 1);
 
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
@@ -383,6 +391,7 @@ module krl_dispatch #(
       share_q      <= '0;
       given_up_q   <= '0;
       pace_q       <= 1'b0;
+      close_q      <= 1'b0;
     end else begin
       pick_valid_q <= pick_valid_d;
       if (pick_valid_d) begin
@@ -400,19 +409,25 @@ module krl_dispatch #(
       end
       if (!fill_found || pick_fill) begin
         given_up_q <= '0;
-      end else if (fill_given_up) begin
+      end else if (fill_given_up && given_up_q != GiveUpW'(GiveUpMax)) begin
         given_up_q <= given_up_q + GiveUpW'(1);
       end
       pace_q <= fill_given_up && pace_due;
+      if (!fill_found) begin
+        close_q <= 1'b0;
+      end else if (close_set) begin
+        close_q <= 1'b1;
+      end
     end
   end
 
   assign disp_valid_o = pick_valid_q;
   assign disp_tag_o   = pick_tag_q;
   assign pace_o       = pace_q;
+  assign close_o      = close_q;
 
-  if (PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 || PaceEvery > GiveUpMax + 1 ||
-      PaceAfter >= PaceEvery) begin : gen_bad_pace
+  if (GiveUpMax == 0 || PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 ||
+      PaceEvery > GiveUpMax + 1 || PaceAfter >= PaceEvery) begin : gen_bad_pace
     $error("krl_dispatch: PaceEvery must be a power of two up to GiveUpMax + 1, above PaceAfter");
   end
 
@@ -502,10 +517,15 @@ module krl_dispatch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queued_q & fill_i) == '0);
   fill_behind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_fill && (prompt_found || first_found) |-> fill_due && (!no_slack || fill_force));
+    pick_fill && (prompt_found || first_found) |-> fill_due && !no_slack);
   given_up_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(given_up_q) <= GiveUpMax && (given_up_q == '0 || fill_due));
+  close_given_up_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    given_up_q == GiveUpW'(GiveUpMax) |-> close_q);
+  close_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_set && fill_found |=> close_o);
   pace_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_given_up && pace_due |=> pace_o);
   pace_even_a :
@@ -548,9 +568,11 @@ module krl_dispatch #(
   // A head left behind in the new-head set can be overtaken by newer heads,
   // so we allow half as many picks again as there are other heads, and one
   // fill pick per FillShare head picks. A fill head can see every other tag
-  // picked ahead of it, each after at most FillShare + GiveUpMax other picks.
-  // The formal harness proves the fill bound, and a tighter one for other
-  // heads, at its small sizes.
+  // picked ahead of it, each after at most FillShare + GiveUpMax - 1 other
+  // picks while the port is open, and NumTags picks at most once it is closed.
+  // The fill bound holds only with the intake keeping the port closed, as it
+  // does. The formal harness proves it, and a tighter one for other heads, at
+  // its small sizes.
   localparam int unsigned HeadWaitMax = 3 * MaxHeads + 2;
   localparam int unsigned PromptWaitMax = HeadWaitMax + 2 * (HeadWaitMax / (2 * FillShare) + 1);
   localparam int unsigned FillWaitMax = 2 * (FillShare + GiveUpMax + 1) * NumTags;

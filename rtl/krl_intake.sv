@@ -114,6 +114,7 @@ module krl_intake
   logic                      screen_ok;
   logic                      ready_q;
   logic                      pace;
+  logic                      close;
   logic                      accept;
 
   logic                      append_valid_q;
@@ -191,7 +192,8 @@ module krl_intake
 
   // Accept
   // The dispatcher can ask us to skip one accept slot, when it has given up a
-  // share of the fill class, so that the prompt heads get a free slot later.
+  // share of the fill class, so that the prompt heads get a free slot later,
+  // or to close the port until the fill class has been served.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -200,7 +202,7 @@ module krl_intake
     end
   end
 
-  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !pace;
+  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !pace && !close;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
   // Descriptor lookup and attribute read in the accept cycle
@@ -415,7 +417,8 @@ module krl_intake
       .report_ready_i(report_ready),
       .disp_valid_o  (disp_valid_o),
       .disp_tag_o    (disp_tag_o),
-      .pace_o        (pace)
+      .pace_o        (pace),
+      .close_o       (close)
   );
 
   // Secondary flag, screening status and cone spread, written at accept
@@ -647,6 +650,26 @@ module krl_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o |-> !phase_i);
   lookup_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_o |-> lookup_ready_i);
+
+  // Cycles the port has been closed for the fill class
+  // Every pick while it is closed dispatches a tag that cannot come back, so
+  // the fill heads are gone after NumTags picks.
+  localparam int unsigned CloseMax = 2 * NumTags;
+
+  logic [$clog2(CloseMax + 2)-1:0] close_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_len_q <= '0;
+    end else if (!close) begin
+      close_len_q <= '0;
+    end else if (32'(close_len_q) <= CloseMax) begin
+      close_len_q <= close_len_q + 1'b1;
+    end
+  end
+
+  close_len_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(close_len_q) <= CloseMax);
 
   // Every group is written once per hit, while its tag is allocated, and
   // read only after that write

@@ -26,7 +26,7 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
-  localparam int GiveUpMax = 128;
+  localparam int GiveUpMax = 64;
   localparam int PaceEvery = 32;
   localparam int PaceAfter = 8;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
@@ -51,6 +51,11 @@ module tb_krl_intake;
   // free slot one read later, plus a few slots for the queue to catch up.
   localparam int FillStreamSlots = FillShare + PaceAfter + StreamRead / 2 + 4;
   localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
+  // With the records bunched so that the R channel is busy in every slot, no
+  // skipped slot comes back, and the port closes after GiveUpMax given-up
+  // picks. Every fill head leaves within NumTags picks after that.
+  localparam int BunchedBound = 2 * (FillShare + GiveUpMax + NumTags) + 4;
+  localparam int CloseMax = 2 * NumTags;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
@@ -289,6 +294,11 @@ module tb_krl_intake;
   int           share;
   int           given_up;
   bit           pace_expected;
+  bit           port_closed;
+  int           closed_len;
+  int           closed_len_max;
+  int           closings;
+  int           bunch_next;
   int           fill_stream_wait_max;
   int           fill_stream_picks;
   int           burst_sent;
@@ -321,7 +331,6 @@ module tb_krl_intake;
   int           hold_picks;
   int           fill_deferrals;
   int           paced_slots;
-  int           forced_picks;
   int           group_checks;
   int           reset_before_base;
 
@@ -520,6 +529,10 @@ module tb_krl_intake;
     share = 0;
     given_up = 0;
     pace_expected = 1'b0;
+    port_closed = 1'b0;
+    closed_len = 0;
+    closings = 0;
+    bunch_next = Never;
     fill_stream_wait_max = 0;
     fill_stream_picks = 0;
     burst_sent = 0;
@@ -540,7 +553,7 @@ module tb_krl_intake;
     krl_hit_req_t req;
     req = draw_request();
     if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream",
-                         "fill stream"}) begin
+                         "fill stream", "bunched stream"}) begin
       req.warp   = '0;
       burst_sent = 1;
     end
@@ -582,11 +595,17 @@ module tb_krl_intake;
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
     if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready &&
-        !pace_expected) begin
+        !pace_expected && !port_closed) begin
       fail("not ready with a tag free since the last cycle");
     end
     if (pace_expected && hit_req_ready) fail("ready in a slot skipped for the fill class");
-    pace_expected   = 1'b0;
+    if (port_closed && hit_req_ready) fail("ready while the port is closed for the fill class");
+    pace_expected = 1'b0;
+    closed_len    = port_closed ? closed_len + 1 : 0;
+    if (closed_len > closed_len_max) closed_len_max = closed_len;
+    if (closed_len > CloseMax) begin
+      fail($sformatf("port closed for %0d cycles, over %0d", closed_len, CloseMax));
+    end
     free_count_prev = free_count;
     if (first_after_reset && hit_req_ready) fail("ready in the first cycle after reset");
     if (accept && test_cyc < 2) fail("hit accepted before the second even cycle after reset");
@@ -627,7 +646,8 @@ module tb_krl_intake;
         if (cfg.name == "late stream" && hit_req.warp < WarpW'(LateFills)) begin
           desc_pending[$].due = cyc - test_cyc + LateFillCycle;
         end
-        if (cfg.name == "fill stream" && hit_req.warp < WarpW'(LateFills)) begin
+        if (cfg.name inside {"fill stream", "bunched stream"} &&
+            hit_req.warp < WarpW'(LateFills)) begin
           desc_pending[$].due = cyc - test_cyc + FillStreamFill;
         end
         // Every sixth hit of the cached stream waits for a fill
@@ -666,6 +686,13 @@ module tb_krl_intake;
         end
         if (cfg.name == "fill stream" && entry.warp >= WarpW'(LateFills)) begin
           fetch_pending[$].due = cyc + StreamRead;
+        end
+        // Bunched records come one every two clocks from the first one on,
+        // whatever gaps the accepts have
+        if (cfg.name == "bunched stream" && entry.warp >= WarpW'(LateFills)) begin
+          if (bunch_next == Never) bunch_next = cyc + StreamRead;
+          fetch_pending[$].due = (bunch_next > cyc + 2) ? bunch_next : cyc + 2;
+          bunch_next = fetch_pending[$].due + 2;
         end
       end
     end
@@ -805,7 +832,9 @@ module tb_krl_intake;
                "cached head left %0d cycles after its record, behind screened hits", stream_wait));
         end
       end
-      if (cfg.name == "fill stream" && tm[t].fill) check_fill_stream_pick(t);
+      if (cfg.name inside {"fill stream", "bunched stream"} && tm[t].fill) begin
+        check_fill_stream_pick(t);
+      end
     end
 
     // Dispatch info
@@ -871,6 +900,8 @@ module tb_krl_intake;
     bit no_slack;
     bit prompt_pick;
     bit give_up;
+    bit close_set;
+    close_set = 1'b0;
     ready = '0;
     fill_heads = '0;
     count = 0;
@@ -929,13 +960,12 @@ module tb_krl_intake;
           tm[t].head_disp_count = disp_count;
         end
       end
-      give_up = fill_heads != 0 && share == FillShare && no_slack && given_up != GiveUpMax;
+      give_up = fill_heads != 0 && share == FillShare && no_slack;
       if (fill_heads != 0 && ((share == FillShare && !give_up) ||
                               (!prompt_found && new_tags.size() == 0))) begin
         pick = rr_first(fill_heads, fill_ptr);
         fill_ptr = (pick + 1) % NumTags;
         fill_pick = 1'b1;
-        if (share == FillShare && no_slack) forced_picks++;
       end else if (hold_wins) begin
         pick = hold_tag;
         prompt_pick = 1'b1;
@@ -962,10 +992,12 @@ module tb_krl_intake;
           pace_expected = 1'b1;
           paced_slots++;
         end
-        given_up++;
+        if (given_up == GiveUpMax - 1) close_set = 1'b1;
+        if (given_up != GiveUpMax) given_up++;
       end
       if (prompt_pick && tm[pick].ok &&
-          cfg.name inside {"screened stream", "cached stream", "fill stream"}) begin
+          cfg.name inside {"screened stream", "cached stream", "fill stream", "bunched stream"})
+      begin
         check_stream_pick(pick);
       end
 
@@ -982,6 +1014,12 @@ module tb_krl_intake;
     if (fill_heads == 0 || fill_pick) begin
       share = 0;
       given_up = 0;
+    end
+    if (fill_heads == 0) begin
+      port_closed = 1'b0;
+    end else if (close_set) begin
+      if (!port_closed) closings++;
+      port_closed = 1'b1;
     end
 
     if (new_tags.size() != 0 && !(pick != Never && fresh[pick])) begin
@@ -1045,6 +1083,10 @@ module tb_krl_intake;
     end
   endtask
 
+  function automatic int fill_stream_bound();
+    return (cfg.name == "bunched stream") ? BunchedBound : FillStreamBound;
+  endfunction
+
   // In the fill stream a head released by the fill must leave within a bound
   // that does not grow with the stream
   task automatic check_fill_stream_pick(int t);
@@ -1052,9 +1094,10 @@ module tb_krl_intake;
     waited = cyc - tm[t].desc_cyc;
     fill_stream_picks++;
     if (waited > fill_stream_wait_max) fill_stream_wait_max = waited;
-    if (waited > FillStreamBound) begin
+    if (waited > fill_stream_bound()) begin
       fail($sformatf(
-           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, FillStreamBound));
+           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, fill_stream_bound()
+           ));
     end
   endtask
 
@@ -1096,18 +1139,21 @@ module tb_krl_intake;
         hit_req <= req;
         if (burst_sent <= BurstHeads) burst_sent++;
       end else if (cfg.name inside {"screened stream", "cached stream", "late stream",
-                                    "fill stream"}) begin
+                                    "fill stream", "bunched stream"}) begin
         krl_hit_req_t req;
+        int stream_hits;
         req = draw_request();
         req.warp = WarpW'(1 + (burst_sent - 1) % (NumWarps - 1));
-        if (cfg.name inside {"late stream", "fill stream"}) begin
+        if (cfg.name inside {"late stream", "fill stream", "bunched stream"}) begin
           req.warp = WarpW'(burst_sent < LateFills ? burst_sent :
                                 LateFills + (burst_sent - LateFills) % (NumWarps - LateFills));
         end
         if (cfg.name == "screened stream") req.w = QuietNan;
-        hit_req_valid <= burst_sent <= (cfg.name == "fill stream" ? FillStreamHits : StreamHits);
+        stream_hits = (cfg.name inside {"fill stream", "bunched stream"}) ? FillStreamHits :
+            StreamHits;
+        hit_req_valid <= burst_sent <= stream_hits;
         hit_req <= req;
-        if (burst_sent <= (cfg.name == "fill stream" ? FillStreamHits : StreamHits)) burst_sent++;
+        if (burst_sent <= stream_hits) burst_sent++;
       end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
@@ -1122,7 +1168,8 @@ module tb_krl_intake;
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
-          !(cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream"} &&
+          !(cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream",
+                             "bunched stream"} &&
             attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
@@ -1297,13 +1344,14 @@ module tb_krl_intake;
     tests.push_back('{"late stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, SlackSlots, SlackSlots,
                     2, 6, 0});
     tests.push_back('{"fill stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"bunched stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
     hold_picks = 0;
     fill_deferrals = 0;
     paced_slots = 0;
-    forced_picks = 0;
+    closed_len_max = 0;
     group_checks = 0;
     reset_before_base = 0;
     cyc = 0;
@@ -1337,12 +1385,14 @@ module tb_krl_intake;
             "  cached head left %0d cycles after its record, latest pick %0d slots after a key",
             stream_wait, stream_age_max);
       end
-      if (cfg.name == "fill stream") begin
+      if (cfg.name == "bunched stream" && closings == 0) fail("the port never closed");
+      if (cfg.name inside {"fill stream", "bunched stream"}) begin
         if (fill_stream_picks != LateFills) begin
           fail($sformatf("%0d of %0d fill heads left", fill_stream_picks, LateFills));
         end
         $display("  fill heads left at most %0d cycles after their fill, bound %0d",
-                 fill_stream_wait_max, FillStreamBound);
+                 fill_stream_wait_max, fill_stream_bound());
+        $display("  port closed %0d times", closings);
         $display("  latest prompt pick %0d slots after a key", stream_age_max);
       end
     end
@@ -1362,8 +1412,8 @@ module tb_krl_intake;
              any_wait_max);
     $display("report picks %0d, held report picks %0d, fill picks given up %0d", report_picks,
              hold_picks, fill_deferrals);
-    $display("accept slots skipped for the fill class %0d, fill picks forced %0d", paced_slots,
-             forced_picks);
+    $display("accept slots skipped for the fill class %0d, longest closing %0d cycles",
+             paced_slots, closed_len_max);
     $display("group reads checked %0d", group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
