@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 24
 heads4: depth 14
 cover: mode cover
-cover: depth 36
+cover: depth 38
 
 [engines]
 prove: smtbmc yices

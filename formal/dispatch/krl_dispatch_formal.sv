@@ -15,8 +15,8 @@ module krl_dispatch_formal
     localparam int unsigned MaxHeads = (Cfg.num_warps < NumTags) ? Cfg.num_warps : NumTags,
 `endif
     localparam int unsigned FillShare = 2,
-    localparam int unsigned GiveUpMax = 1,
-    localparam int unsigned PaceEvery = 1,
+    localparam int unsigned GiveUpMax = 2,
+    localparam int unsigned PaceEvery = 2,
     localparam int unsigned PaceAfter = 0,
     localparam int unsigned KeyW = 5,
     localparam int unsigned SlackSlots = 1,
@@ -37,15 +37,19 @@ module krl_dispatch_formal
   // Wait bounds in cycles
   // A ready head outside the fill class waits at most one pick per other ready head, and a
   // fill head takes one of those picks after every FillShare of them. A fill head can see each
-  // other tag picked ahead of it once, and every FillShare + GiveUpMax + 1 picks hold a fill
-  // pick, because a share given up GiveUpMax times is taken anyway. The dispatcher alone keeps
-  // these bounds, so the harness assumes nothing about the intake's pacing of the hit port.
+  // other tag picked ahead of it once, and while the hit port is open every FillShare +
+  // GiveUpMax picks hold a fill pick, because the share given up GiveUpMax times closes the
+  // port. Once it is closed every pick dispatches a tag that stays out, so NumTags picks are
+  // left at most. The fill bound needs the intake to keep the port closed, which the harness
+  // assumes below.
   localparam int unsigned HeadWaitMax = 2 * (MaxHeads + (MaxHeads - 1) / FillShare);
   localparam int unsigned FillWaitMax = 2 * (FillShare + GiveUpMax + 1) * NumTags;
+  localparam int unsigned CloseMax = 2 * NumTags;
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
   logic               disp_valid;
   logic               pace;
+  logic               close;
   logic [   TagW-1:0] disp_tag;
   logic [   KeyW-1:0] slot_q;
   logic [   KeyW-1:0] key_q      [NumTags];
@@ -75,7 +79,8 @@ module krl_dispatch_formal
       .report_ready_i(ready_i[report_tag_i] && !fill_i[report_tag_i]),
       .disp_valid_o  (disp_valid),
       .disp_tag_o    (disp_tag),
-      .pace_o        (pace)
+      .pace_o        (pace),
+      .close_o       (close)
   );
 
   // Reset first
@@ -152,6 +157,29 @@ module krl_dispatch_formal
   no_report_m :
   assume property (@(posedge clk_i) !report_valid_i);
 `endif
+
+  // Closed hit port, as the intake keeps it
+  // While the dispatcher asks for the port to be closed, no hit is accepted, so a tag that is
+  // dispatched does not become ready again until the port opens. Every other tag counts as
+  // allocated, because the intake can have all its tags in flight. Tags dispatched while the
+  // port is closed are spent.
+  logic [NumTags-1:0] spent_q;
+  logic [NumTags-1:0] spent;
+  logic [31:0] spent_count;
+
+  assign spent = close ? (spent_q | disp_vec) : '0;
+  assign spent_count = $countones(spent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spent_q <= '0;
+    end else begin
+      spent_q <= spent;
+    end
+  end
+
+  spent_m :
+  assume property (@(posedge clk_i) !close || (spent_q & ready_i) == '0);
 
   // Keys, as the intake gives them
   // A head takes the slot count as its key in any cycle from the one it becomes a head, when
@@ -238,16 +266,41 @@ module krl_dispatch_formal
   any_wait_a :
   assert property (@(posedge clk_i) !rst_ni || 32'(any_picks_q) < NumTags);
 
+  // Cycles the port has been closed
+  // Every pick while it is closed dispatches a tag, because a fill head waits. The port closes
+  // after a pick, so it has been closed for an even count of cycles in every even cycle.
+  logic [WaitW-1:0] close_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_len_q <= '0;
+    end else if (!close) begin
+      close_len_q <= '0;
+    end else if (close_len_q != '1) begin
+      close_len_q <= close_len_q + 1'b1;
+    end
+  end
+
+  close_len_a :
+  assert property (@(posedge clk_i) !rst_ni || 32'(close_len_q) <= CloseMax);
+  close_phase_a :
+  assert property (@(posedge clk_i) !rst_ni || !close || close_len_q[0] == phase_i);
+  close_spent_a :
+  assert property (@(posedge clk_i) !rst_ni || !close || 32'(close_len_q) + 1 <= 2 * spent_count);
+
   // Picks the watched fill head can still wait, which lets the induction close early. Every
-  // other fill head picked before it lies between the fill pointer and it, and each fill pick
-  // comes after at most FillShare other picks and GiveUpMax given up.
+  // other fill head picked before it lies between the fill pointer and it, and while the port
+  // is open each fill pick comes after at most FillShare other picks and GiveUpMax - 1 given
+  // up, with NumTags picks kept for a closed port. Once it is closed only the tags not yet
+  // spent can be picked.
   logic [TagW-1:0] fill_rank;
   logic [31:0] fill_picks_left;
   logic [TagW-1:0] any_rank;
 
   assign fill_rank = watch_tag - u_dut.fill_ptr_q;
-  assign fill_picks_left = 32'(fill_rank) * (FillShare + GiveUpMax + 1) + FillShare -
-      32'(u_dut.share_q) + GiveUpMax - 32'(u_dut.given_up_q) + 1;
+  assign fill_picks_left = close ? NumTags - spent_count :
+      32'(fill_rank) * (FillShare + GiveUpMax) + FillShare - 32'(u_dut.share_q) + GiveUpMax -
+      32'(u_dut.given_up_q) + NumTags;
   assign any_rank = watch_tag - u_dut.any_ptr_q;
 
   fill_rank_a :
@@ -299,6 +352,8 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i)
     !rst_ni || (32'(u_dut.given_up_q) <= GiveUpMax &&
       (u_dut.given_up_q == '0 || 32'(u_dut.share_q) == FillShare)));
+  given_up_close_a :
+  assert property (@(posedge clk_i) !rst_ni || close || 32'(u_dut.given_up_q) < GiveUpMax);
   queue_prompt_a :
   assert property (@(posedge clk_i) !rst_ni || !started_q || (queued & fill_q) == '0);
   count_a :
@@ -356,11 +411,13 @@ module krl_dispatch_formal
   assert property (@(posedge clk_i) !rst_ni || !started_q || prompt_old == '0);
 
   // The bounds are reached, except that with more than two heads the head bound is two cycles
-  // above the longest wait the cover run finds, and that with two heads no share is given up,
-  // because that takes a third head beside the fill head and the one picked
+  // above the longest wait the cover run finds, that with more than two heads the fill wait is
+  // covered six cycles short of its bound to keep the cover depth down, and that with two heads
+  // no share is given up, because that takes a third head beside the fill head and the one
+  // picked
   localparam int unsigned HeadWaitSeen = (MaxHeads > 2) ? HeadWaitMax - 2 : HeadWaitMax;
   localparam int unsigned FillWaitSeen =
-      (MaxHeads > 2) ? FillWaitMax : 2 * (FillShare + 1) * NumTags;
+      (MaxHeads > 2) ? FillWaitMax - 6 : 2 * (FillShare + 1) * NumTags;
 
   head_wait_c :
   cover property (@(posedge clk_i) rst_ni && !fill_i[watch_tag] && 32'(wait_q) == HeadWaitSeen);
@@ -381,15 +438,19 @@ module krl_dispatch_formal
 `endif
 
   // More new heads than enter the queue in one cycle, a fill pick given up to heads short of
-  // slack, which takes a third head beside the fill head and the one picked, and a fill pick
-  // taken anyway after that
+  // slack, which takes a third head beside the fill head and the one picked, a closed port,
+  // and a fill pick while it is closed and the longest closing
   if (MaxHeads > 2) begin : gen_burst_cover
     head_burst_c :
     cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
     fill_given_up_c :
     cover property (@(posedge clk_i) rst_ni && pace);
-    fill_forced_c :
-    cover property (@(posedge clk_i) rst_ni && u_dut.pick_fill && u_dut.no_slack);
+    close_c :
+    cover property (@(posedge clk_i) rst_ni && close);
+    close_fill_c :
+    cover property (@(posedge clk_i) rst_ni && close && u_dut.pick_fill);
+    close_len_c :
+    cover property (@(posedge clk_i) rst_ni && 32'(close_len_q) == CloseMax);
   end
 
 endmodule
