@@ -115,9 +115,10 @@ Intake and dispatch
 ===================
 
 The intake accepts a hit on an even cycle when a tag is free, the
-descriptor cache can take a lookup and the dispatcher has not asked for the
-slot to be skipped (see below). Screening is combinational, so the lookup
-and the attribute read request leave in the accept cycle itself, and ARVALID
+descriptor cache can take a lookup and the dispatcher has neither asked for
+the slot to be skipped nor closed the port (see below). Screening is
+combinational, so the lookup and the attribute read request leave in the
+accept cycle itself, and ARVALID
 rises one cycle later. The warp-list append follows one cycle after acceptance
 and the position phase starts on the next even cycle, two cycles after
 acceptance. A hit that fails screening sends no read and no lookup. Its record
@@ -175,7 +176,7 @@ found the hold taken. Each odd cycle picks the first of these that exists:
 
 #. a fill head, when one has waited while ``FillShare`` (4) prompt heads were
    picked in a row, unless the prompt heads of the next item are short of
-   slack and the share has been given up fewer than ``GiveUpMax`` (128) times;
+   slack;
 #. the prompt head with the earliest key of the held head, the report head and
    the queue front, with ties going in that order;
 #. the lowest new prompt head;
@@ -191,7 +192,7 @@ leave it 70% of the cycle. The intake therefore finds the report head's ready
 and class bits from its registered state and a compare of the record tag with
 the report tag, and the slack rule is evaluated for both cases of the report
 head before it is known. On the current RTL ``make synth SYNTH_TOP=krl_intake``
-leaves 212 ps of setup slack on the record event's worst path.
+leaves 328 ps of setup slack on the record event's worst path.
 
 For example, let hit H of warp 0 have a cached descriptor and a 60-cycle read,
 while warps 1 to 31 send a cached hit with a 2-cycle read every even cycle.
@@ -217,10 +218,20 @@ read latency later a record is missing from the R channel, the oldest prompt
 head is picked with no new one behind it, and the share can be taken. We wait
 for 8 because with random read latencies the R channel's own gaps nearly
 always let the share through sooner, and a skipped slot costs the sustained
-rate. A share given up 128 times (``GiveUpMax``, 256 cycles) is taken anyway.
-That is longer than any read that the rate target allows, so the forced pick
-comes only when a skipped slot has not come back as a free pick slot in that
-time, and only then can it push a prompt head past its S slots.
+rate.
+
+A skipped slot does not always come back. The memory can bunch records, so
+that the R channel stays busy in every slot whatever the accepts do. When a
+share has been given up 64 times in a row (``GiveUpMax``, 128 cycles) the
+dispatcher therefore closes the port. The intake holds ``hit_req_ready_o`` low
+until no fill head is left, and the dispatcher goes on picking by the same
+rules. Every pick now dispatches a tag, because a fill head is always there to
+be picked when no prompt head is, and no tag dispatched while the port is
+closed can come back before it opens. After at most one pick per tag (128
+picks, 256 cycles) no prompt head is left and every fill head has gone, and the
+port opens again at the accept slot after the last fill head is dispatched. A
+fill pick is never forced, so a prompt head under the latency limit never loses
+a slot it needs, whether the port is open or closed.
 
 For example, let warps 24 to 31 wait on one fill while warps 0 to 23 send
 cached hits with 60-cycle reads every even cycle. Every record makes a prompt
@@ -230,8 +241,12 @@ third is given up. After 8 picks the intake skips one accept slot, a slot
 without a record follows 60 cycles later, and the share is taken at the next
 pick. Each released head therefore waits about one read latency rather than
 for as long as the stream lasts, and the stream loses one accepted hit for each
-of them. If a fill
-instead releases the heads of warps 0 to 30 together, which takes 62 cycles to
+of them. If the memory instead returns the records one every two clocks with no
+gap, the first released head has its share given up 64 times, the port closes,
+and the 30 or so hits still waiting for their reads are dispatched first, one
+per slot, followed by the eight released heads. The port is then closed for
+a little more than one read latency. If a fill instead releases the heads of
+warps 0 to 30 together, which takes 62 cycles to
 dispatch, and warp 31 gets the RLAST of a hit whose descriptor was cached a few
 cycles later, that head takes the next pick, ahead of every fill head still
 waiting.
@@ -251,16 +266,20 @@ its class's bound once the tags ahead of it in its warp retire and it becomes
 the head. The RTL asserts the following waits of a ready head, counted in
 cycles from the first cycle it is a ready head to its dispatch, with H the
 number of warps (32) and T the number of tags (128). A fill head sees at most
-T picks of other fill heads, and every ``FillShare`` + ``GiveUpMax`` + 1 picks
-hold one fill pick. At its small sizes the formal proof reaches the fill bound
-and gives a tighter one for prompt heads.
+T picks of other fill heads. While the port is open every ``FillShare`` +
+``GiveUpMax`` picks hold one fill pick, and once it is closed at most T picks
+are left. A fill head with no other fill head ahead of it therefore leaves
+within 2 × (``FillShare`` + ``GiveUpMax`` + T) = 392 cycles. The fill bound
+holds only because the intake keeps the port closed, so the dispatcher's formal
+proof assumes that of the intake. At its small sizes the proof gives a tighter
+bound for prompt heads.
 
 .. csv-table:: Wait bounds of ready heads
    :header: "Class", "Bound (cycles)", "Default build"
    :widths: 20, 50, 30
 
    "Prompt head", "3H + 2 + 2 × (⌊(3H + 2) / 8⌋ + 1)", "124"
-   "Fill head", "2 × (``FillShare`` + ``GiveUpMax`` + 1) × T", "34,048"
+   "Fill head", "2 × (``FillShare`` + ``GiveUpMax`` + 1) × T", "17,664"
 
 At dispatch the record, the descriptor and the dispatch info are read from
 their RAMs in the same cycle and arrive together one cycle later, on an odd

@@ -170,14 +170,16 @@ both high. The traversal unit must hold a request stable until it is accepted.
 after reset), so at most one hit is accepted every two clocks. Ready is also
 low while no tag is free or while the descriptor cache cannot take a lookup.
 
-Ready is also held low in single even cycles to make room for hits that
-waited for a descriptor fill or carry an error status. While such hits are
-ready at the heads of their ordering domains, they get at least one dispatch
-slot in five, unless the other hits need those slots to meet the latency limit
-below. When they have been held back that way for 16 cycles, ready is low in
-the next even cycle, and again in every 64th cycle after that while they are
-still held back. Two such cycles are at least 28 cycles apart, so at most one
-accept in 14 is lost, and only while such a hit waits.
+Ready is also held low to make room for hits that waited for a descriptor fill
+or carry an error status. While such hits are ready at the heads of their
+ordering domains, they get at least one dispatch slot in five, unless the other
+hits need those slots to meet the latency limit below. When they have been held
+back that way for 16 cycles in a row, ready is low in the next even cycle, and
+again after 64 more cycles if they are still held back. After 128 cycles in a
+row ready stays low until every such hit at the head of its domain has been
+dispatched, which takes at most 256 cycles. Ready is never held low this way
+while no such hit waits, and hits already accepted keep their latency limit
+while it is low.
 
 .. csv-table:: ``krl_hit_req_t``
    :header: "Field", "Bits", "Meaning"
@@ -631,7 +633,7 @@ takes 120 cycles returns at most 160 cycles after acceptance.
 
 Every hit is answered within a bound that does not depend on how long other
 hits keep arriving. With the texture unit ready, its response handshake comes
-at most 34,304 cycles after the latest of these events:
+at most 17,920 cycles after the latest of these events:
 
 * its acceptance,
 * its RLAST handshake, if it sends a read,
@@ -639,5 +641,8 @@ at most 34,304 cycles after the latest of these events:
 * the response handshake of the previous hit of its ordering domain.
 
 Nearly all of the bound is the wait of hits that a fill released, or that
-carry an error status, while other hits keep every dispatch slot busy. One of
-them is dispatched at least once every 266 cycles while they wait.
+carry an error status, while other hits keep every dispatch slot busy, in the
+worst case with all 128 tags taken by such hits in turn. One of them is
+dispatched at least once every 392 cycles while they wait, and a single such
+hit with no other ahead of it is answered within 648 cycles of the latest of
+the events above.

@@ -642,8 +642,10 @@ within 201 − P cycles and returns its tag in the cycle after.
 The bound is far below the measured rates because the count lets every other
 tag go first, in the dispatcher and in the reorder buffer. The specification
 gives no tighter wait for a ready tag that is not its warp's head, and the
-wait bound of a fill-class head (34,048 cycles) is far looser than this count,
-so we use neither. The bound needs reads that end within 200 cycles, which the
+wait bound of a fill-class head (17,664 cycles) is far looser than this count,
+so we use neither. The count also takes the hit port to be ready whenever a
+tag is free, so it leaves out the slots that the dispatcher skips, and the
+closed port, while a fill-class head is held back. The bound needs reads that end within 200 cycles, which the
 testbench memory does not keep to, so its runs do not test it. With the worst
 read of the runs (330 cycles, so R = 333) the same count gives
 126 / 1043 = 0.121, and every run stays well above that and above 126 over
@@ -661,19 +663,20 @@ Unit testbenches
    * - ``intake``
      - Screening and the flushed operands, tag allocation and free, the ready
        rule (even cycles only, with a free tag and the lookup ready, low in the
-       first cycle after reset and in each accept slot that the model's given-up
-       fill shares skip), the attribute request, warp append,
+       first cycle after reset, in each accept slot that the model's given-up
+       fill shares skip and while the model's port is closed, which must not
+       last over 256 cycles), the attribute request, warp append,
        position-phase outputs, and every cycle's dispatch against a model of
        the pick rule with its two classes of warp heads, the keys, the hold,
-       the fill share, the given-up count, the forced fill pick and the rotating
+       the fill share, the given-up count, the closed port and the rotating
        pointers. Position results, records and descriptors arrive in varied
-       orders over thirteen settings, each started
+       orders over fourteen settings, each started
        by a reset, most under traffic. A tag that becomes ready alone must be
        dispatched within three cycles. In the ninth setting one fill releases
        the heads of warps 0 to 30 together, and the RLAST of warp 31's hit,
        whose descriptor hit, comes six cycles later. That head must leave
        within three cycles of its record, with at least 27 released heads
-       still waiting. The last four settings send a hit every even cycle and
+       still waiting. The last five settings send a hit every even cycle and
        give the fetch one record every two cycles. In the first two, warp 0
        sends a hit with a cached descriptor and a 60-cycle read, and warps 1
        to 31 follow. In the first the stream hits fail screening, and warp 0's
@@ -689,7 +692,12 @@ Unit testbenches
        736 cycles of its fill, which allows each head its share, the picks
        given up before the skipped slot, 30 more while that slot comes back
        and four for the queue, and every prompt pick must stay within its
-       slack. The run must show held
+       slack. The fifth repeats the fourth with the records bunched, one every
+       two cycles from the first one on whatever the accepts skip, so no
+       skipped slot comes back. The port must close, every released head must
+       leave within 2 × (``FillShare`` + ``GiveUpMax`` + 128) + 4 = 396 cycles
+       of its fill, and every prompt pick must again stay within its slack.
+       The run must show held
        report heads and fill picks given up. The waits of warp heads and other
        tags are printed, not checked.
    * - ``attr_fetch``
@@ -954,32 +962,39 @@ the constraints are not vacuous.
        head outside the fill class is dispatched within two cycles per
        possible ready head, plus two for each fill pick that may come between,
        one per ``FillShare`` picks, with report and held picks counted. The
-       proofs set ``FillShare`` to 2 and ``GiveUpMax`` to 1, so this is 4
+       proofs set ``FillShare`` to 2 and ``GiveUpMax`` to 2, so this is 4
        cycles with the 2 warps of the formal configuration and 10 cycles in a
        second run that allows 4 ready heads. A fill head is dispatched within
-       2 × (``FillShare`` + ``GiveUpMax`` + 1) × T cycles for T tags, 32 cycles
-       in both runs, which is the bound that the RTL asserts. A ready tag that
+       2 × (``FillShare`` + ``GiveUpMax`` + 1) × T cycles for T tags, 40
+       cycles in both runs, which is the bound that the RTL asserts, and the
+       port is closed for at most 2T = 8 cycles at a time. A ready tag that
        is not a head is dispatched by the T-th rotating pick of another tag at
        the latest. Those picks come only while no head is ready, and such a
-       tag otherwise leaves once it is a head. The dispatcher alone keeps
-       these bounds, so the harness assumes nothing about the pacing of the
-       hit port. The induction closes because the harness also bounds the
-       picks a fill head can still wait, from its distance to the fill
-       pointer, the share count and the given-up count, and the rotating picks
-       of a waiting tag from its distance to the rotating pointer, and states
-       that queued and held heads carry their own keys, which stay less than
-       half the key range old. The first run has a report head in any pick
-       cycle and the second none. Both cover runs reach a fill pick taken
-       while another head waits. The first reaches its head bound, a report
-       head picked ahead of the queue, a pick from the hold and a fill wait of
-       24 cycles, the longest there can be with two heads, because a share is
-       given up only with a third head. The second reaches the fill bound of 32 cycles,
-       a head wait of 8 cycles, two short of its bound, three new heads in one
-       cycle, a share given up with its skipped accept slot and a fill pick
-       taken after its share was given up. The harness keeps a ready tag
-       ready, in its class, and a ready head a head until dispatch, and marks
-       no more heads than there are warps, which the warp list proof shows.
-       The cover runs use Bitwuzla.
+       tag otherwise leaves once it is a head. The fill bound holds only with
+       the intake keeping the port closed, so the harness assumes that while
+       the dispatcher asks for it, a tag dispatched does not become ready
+       again, and counts every other tag as allocated, since the intake can
+       have all its tags in flight. The induction closes because the harness
+       also bounds the picks a fill head can still wait, from its distance to
+       the fill pointer, the share count and the given-up count while the
+       port is open and from the tags not yet dispatched while it is closed,
+       bounds the closed cycles by the tags dispatched in them, and bounds
+       the rotating picks of a waiting tag from its distance to the rotating
+       pointer. It also states that queued and held heads carry their own
+       keys, which stay less than half the key range old. The first run has a
+       report head in any pick cycle and the second none. Both cover runs
+       reach a fill pick taken while another head waits. The first reaches
+       its head bound, a report head picked ahead of the queue, a pick from
+       the hold and a fill wait of 24 cycles, the longest there can be with
+       two heads, because a share is given up only with a third head. The
+       second reaches a head wait of 8 cycles, two short of its bound, a fill
+       wait of 34 cycles, six short of its bound so that the cover depth stays
+       at 38, three new heads in one cycle, a share given up with its skipped accept
+       slot, a closed port, a fill pick while it is closed and a closing of
+       the full 8 cycles. The harness keeps a ready tag ready, in its class,
+       and a ready head a head until dispatch, and marks no more heads than
+       there are warps, which the warp list proof shows. The cover runs use
+       Bitwuzla.
      - Full proof (k-induction, depth 24, and 14 for 4 heads)
    * - Descriptor cache
      - Each entry's pin count equals the tags pinned on it, no pinned or
