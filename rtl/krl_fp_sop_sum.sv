@@ -65,17 +65,12 @@ module krl_fp_sop_sum
 
   localparam int unsigned CsaLevels = csa_levels();
 
-  // Any bit of a value below a place
+  // Any bit of a magnitude below a place
   function automatic logic any_below(logic [MagW-1:0] value, krl_fp_exp_t place);
-    logic [MagW-1:0] mask;
     if (place <= 0) begin
       return 1'b0;
     end
-    mask = ~({MagW{1'b1}} << place[MagCountW-1:0]);
-    if (place >= krl_fp_exp_t'(MagW)) begin
-      mask = '1;
-    end
-    return |(value & mask);
+    return |(value & ~({MagW{1'b1}} << place[MagCountW-1:0]));
   endfunction
 
   // Stage 1: order the products by exponent sum beside the multipliers
@@ -281,9 +276,10 @@ module krl_fp_sop_sum
   end
 
   // Stage 5: normalize and find the exponent
-  // The products that reach the leading bit, or lie at most CountW places under it, form a run
-  // from the first one in order, and the excess of the last of them is what was closed up above
-  // the leading bit. A count of zero is CountW places above the first product's top bit.
+  // The products whose top bit lies above the leading bit, or at most CountW places under it,
+  // form a run from the first one in order, and the excess of the last of them is what was
+  // closed up above the leading bit. A count of zero is CountW places above the first product's
+  // top bit.
   logic [MagCountW-1:0] mag_zeros;
   logic [MagW-1:0] norm;
   logic [NumTerms-1:0] covered, last;
@@ -382,7 +378,8 @@ module krl_fp_sop_sum
     localparam int unsigned LowCountW = $clog2(LowW + 1);
     localparam int unsigned RoundW = LowW + 2;
 
-    // The residual's leading-zero count is MantW + mag_zeros more than its own count.
+    // Counted in the magnitude, the residual's leading zeros are its own count plus mag_zeros +
+    // XfMantW.
     logic [LowW-1:0] s5_below_q;
     logic [NumTerms-1:0][PlaceW-1:0] s5_place_q;
     logic [NumTerms-1:0][XfExpSumW-1:0] s5_excess_q;
@@ -523,9 +520,14 @@ module krl_fp_sop_sum
   end
 
 `ifndef SYNTHESIS
-  // The exponent takes the excess of exactly one product, or of none for a zero sum.
+  // Each exponent takes the excess of exactly one product, or of none for a zero sum.
   last_onehot_a :
   assert property (@(posedge clk_i) $onehot0(last));
+
+  if (HasLow) begin : g_low_check
+    low_last_onehot_a :
+    assert property (@(posedge clk_i) $onehot0(g_low.low_last));
+  end
 `endif
 
 endmodule

@@ -932,7 +932,7 @@ module tb_krl_fp_sop;
     if (m.exp_max > 0 && m.exp_max <= int'(Bias)) tiny_products++;
     if (got !== m.res || got !== exact_rne(m.exact)) begin
       fail($sformatf(
-           "set %0d kind %0d res: got %h, exact sum rounds to %h (%0d tiers, %0d cancelled) neg %p a%s b%s",
+           "set %0d kind %0d res: got %h, exact sum %h (%0d tiers, %0d cancelled) neg %p a%s b%s",
            set,
            v.kind,
            got,
