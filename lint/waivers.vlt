@@ -17,7 +17,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/krl_pkg.sv" -match "*'Fp32One'*"
 
 // The range check of a packed result reads only the exponent of its magnitude
 lint_off -rule UNUSEDSIGNAL -file "*rtl/krl_pkg.sv" -match "*function variable*'magnitude'*"
-
-// The sum of products is exact wherever its products lie, so it reads no window width, and its
-// instances still name one
-lint_off -rule UNUSEDPARAM -file "*rtl/krl_fp_sop.sv" -match "*'WinW'*"

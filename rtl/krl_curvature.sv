@@ -55,13 +55,9 @@ module krl_curvature
   localparam int unsigned RootLowW = RootSqW - XfFracW - 1;
   localparam int unsigned ExpCalcW = SfuExpW + 2;
   localparam int unsigned DotTerms = NumAxes;
-  localparam int unsigned DotWinW = 64;
   localparam int unsigned NewtonTerms = 5;
-  localparam int unsigned NewtonWinW = 96;
   localparam int unsigned MainTerms = 6;
-  localparam int unsigned MainWinW = 96;
   localparam int unsigned SumTerms = 6;
-  localparam int unsigned SumWinW = 96;
   localparam int unsigned NumDots = 4;
   localparam int unsigned LaneA = 0;
   localparam int unsigned LaneB = 1;
@@ -381,7 +377,6 @@ module krl_curvature
 
   krl_fp_sop #(
       .NumTerms(NewtonTerms),
-      .WinW    (NewtonWinW),
       .Latency (SopLat)
   ) u_newton_a (
       .clk_i(clk_i),
@@ -394,7 +389,6 @@ module krl_curvature
 
   krl_fp_sop #(
       .NumTerms(NewtonTerms),
-      .WinW    (NewtonWinW),
       .Latency (SopLat)
   ) u_newton_b (
       .clk_i(clk_i),
@@ -425,7 +419,6 @@ module krl_curvature
   for (genvar i = 0; i < NumDots; i++) begin : g_dot
     krl_fp_sop #(
         .NumTerms(DotTerms),
-        .WinW    (DotWinW),
         .Latency (SopLat)
     ) u_dot (
         .clk_i   (clk_i),
@@ -472,7 +465,6 @@ module krl_curvature
 
   krl_fp_sop #(
       .NumTerms(DotTerms),
-      .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_facing (
       .clk_i   (clk_i),
@@ -494,7 +486,6 @@ module krl_curvature
 
   krl_fp_sop #(
       .NumTerms(MainTerms),
-      .WinW    (MainWinW),
       .Latency (SopLat)
   ) u_main (
       .clk_i   (clk_i),
@@ -577,7 +568,6 @@ module krl_curvature
 
   krl_fp_sop #(
       .NumTerms(SumTerms),
-      .WinW    (SumWinW),
       .Latency (SopLat)
   ) u_sum (
       .clk_i   (clk_i),

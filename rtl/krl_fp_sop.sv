@@ -8,7 +8,6 @@ module krl_fp_sop
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
-    parameter int unsigned WinW = 96,
     parameter int unsigned Latency = 6,
     parameter bit PowerOfTwoB = 1'b0,
     parameter bit HasLow = 1'b0

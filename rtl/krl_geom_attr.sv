@@ -41,7 +41,6 @@ module krl_geom_attr
   localparam int unsigned NumCoords = 2;
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
-  localparam int unsigned CrossWinW = 96;
   localparam int unsigned SizeW = ExtentW + 1;
   localparam int unsigned AreaW = 2 * SizeW;
   localparam int unsigned AreaCountW = $clog2(AreaW + 1);
@@ -182,7 +181,6 @@ module krl_geom_attr
 
   krl_fp_sop #(
       .NumTerms(CrossTerms),
-      .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross (
       .clk_i   (clk_i),

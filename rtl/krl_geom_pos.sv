@@ -56,10 +56,7 @@ module krl_geom_pos
 
   localparam int unsigned NumAxes = 3;
   localparam int unsigned DotTerms = NumAxes;
-  localparam int unsigned CrossWinW = 96;
-  localparam int unsigned DotWinW = 64;
   localparam int unsigned GramTerms = 3 * NumAxes;
-  localparam int unsigned GramWinW = 48;
   localparam int unsigned LaneRcp = 2;
   localparam int unsigned AxisX = 0;
   localparam int unsigned AxisY = 1;
@@ -196,7 +193,6 @@ module krl_geom_pos
 
   krl_fp_sop #(
       .NumTerms(CrossTerms),
-      .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross_xy (
       .clk_i   (clk_i),
@@ -209,7 +205,6 @@ module krl_geom_pos
 
   krl_fp_sop #(
       .NumTerms(CrossTerms),
-      .WinW    (CrossWinW),
       .Latency (SopLat)
   ) u_cross_zw (
       .clk_i   (clk_i),
@@ -257,7 +252,6 @@ module krl_geom_pos
 
   krl_fp_sop #(
       .NumTerms(DotTerms),
-      .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_dot_cd (
       .clk_i   (clk_i),
@@ -270,7 +264,6 @@ module krl_geom_pos
 
   krl_fp_sop #(
       .NumTerms(DotTerms),
-      .WinW    (DotWinW),
       .Latency (SopLat)
   ) u_dot_dd (
       .clk_i   (clk_i),
@@ -353,7 +346,6 @@ module krl_geom_pos
 
       krl_fp_sop #(
           .NumTerms   (3),
-          .WinW       (CrossWinW),
           .Latency    (SopLat),
           .PowerOfTwoB(1'b1)
       ) u_q (
@@ -402,7 +394,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(GramTerms),
-        .WinW    (GramWinW),
         .Latency (SopLat)
     ) u_half_d (
         .clk_i   (clk_i),
@@ -515,7 +506,6 @@ module krl_geom_pos
 
       krl_fp_sop #(
           .NumTerms(SideTerms),
-          .WinW    (CrossWinW),
           .Latency (SopLat),
           .HasLow  (1'b1)
       ) u_side (
@@ -542,7 +532,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(SideTerms),
-        .WinW    (CrossWinW),
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_side0 (
@@ -587,7 +576,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(CrossPosTerms),
-        .WinW    (CrossWinW),
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_c_xy (
@@ -601,7 +589,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(CrossPosTerms),
-        .WinW    (CrossWinW),
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_c_z (
@@ -650,7 +637,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(WeightTerms),
-        .WinW    (CrossWinW),
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_b (
@@ -667,7 +653,6 @@ module krl_geom_pos
 
     krl_fp_sop #(
         .NumTerms(WeightTerms),
-        .WinW    (CrossWinW),
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_b0 (

@@ -64,10 +64,6 @@ module krl_lod_gate
   localparam int unsigned StagePick = StageCompare + 1;
   localparam int unsigned StageLevel = StagePick + 1;
 
-  // A two-term sum rounds correctly once its window holds a whole product, because
-  // only the smaller term can lose bits, so the width takes the narrow window.
-  localparam int unsigned WidthWinW = 56;
-
   // Scaled width product and compare keys
   localparam int unsigned RcpSplitW = SfuMantW / 2;
   localparam int unsigned PartLoW = Fp32MantW + RcpSplitW;
@@ -224,7 +220,6 @@ module krl_lod_gate
 
   krl_fp_sop #(
       .NumTerms(2),
-      .WinW    (WidthWinW),
       .Latency (SopLatency)
   ) u_width (
       .clk_i   (clk_i),

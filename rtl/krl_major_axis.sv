@@ -42,7 +42,6 @@ module krl_major_axis
   localparam int unsigned CoordV = 1;
   localparam int unsigned VertexW = 2;
   localparam int unsigned ImageTerms = 8;
-  localparam int unsigned ImageWinW = 96;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
   localparam int unsigned SquareW = 2 * FixW;
@@ -196,7 +195,6 @@ module krl_major_axis
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
-      .WinW    (ImageWinW),
       .Latency (SopLat)
   ) u_image (
       .clk_i   (clk_i),

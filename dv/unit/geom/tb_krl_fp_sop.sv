@@ -992,7 +992,6 @@ module tb_krl_fp_sop;
 
     krl_fp_sop #(
         .NumTerms   (Terms),
-        .WinW       (SetWin[s]),
         .Latency    (SopLat),
         .PowerOfTwoB(SetPowerOfTwo[s]),
         .HasLow     (SetHasLow[s])

@@ -279,7 +279,6 @@ module tb_krl_geom;
 
   krl_fp_sop #(
       .NumTerms(8),
-      .WinW    (96),
       .Latency (SopLat)
   ) u_sop8 (
       .clk_i(clk),
@@ -291,7 +290,6 @@ module tb_krl_geom;
 
   krl_fp_sop #(
       .NumTerms(3),
-      .WinW    (64),
       .Latency (SopLat)
   ) u_sop3 (
       .clk_i(clk),
@@ -303,7 +301,6 @@ module tb_krl_geom;
 
   krl_fp_sop #(
       .NumTerms(2),
-      .WinW    (56),
       .Latency (SopLat)
   ) u_sop2 (
       .clk_i(clk),
@@ -316,7 +313,6 @@ module tb_krl_geom;
   // Powers of two as every b, as in q = 2 e1 - e2 from the edge pairs
   krl_fp_sop #(
       .NumTerms   (4),
-      .WinW       (96),
       .Latency    (SopLat),
       .PowerOfTwoB(1'b1)
   ) u_sop4p (
