@@ -520,13 +520,23 @@ module krl_fp_sop_sum
   end
 
 `ifndef SYNTHESIS
+  // The stage registers hold no sum until the first operands have passed.
+  localparam int unsigned FillCycles = 7;
+
+  logic filled = 1'b0;
+
+  initial begin
+    repeat (FillCycles) @(posedge clk_i);
+    filled = 1'b1;
+  end
+
   // Each exponent takes the excess of exactly one product, or of none for a zero sum.
   last_onehot_a :
-  assert property (@(posedge clk_i) $onehot0(last));
+  assert property (@(posedge clk_i) filled |-> $onehot0(last));
 
   if (HasLow) begin : g_low_check
     low_last_onehot_a :
-    assert property (@(posedge clk_i) $onehot0(g_low.low_last));
+    assert property (@(posedge clk_i) filled |-> $onehot0(g_low.low_last));
   end
 `endif
 
