@@ -471,9 +471,9 @@ localparam int unsigned FillStreamStart = 40;
 localparam int unsigned FillStreamFill = 100;
 localparam logic [TexIdW-1:0] FillStreamColdTex = 16'd200;
 
-// The interface bounds the latency only of a cached hit at its warp's head and states no bound
-// for the others, so we hold a fill head to this many cycles from its acceptance.
-localparam longint unsigned FillWaitLimit = 1000;
+// Every hit is answered within 17,920 cycles of its latest event (*Krump-LOD interface*,
+// section Latency). We count from acceptance, which comes before the fill that releases the head.
+localparam longint unsigned FillWaitLimit = 17920;
 
 // A longer stream may add this much to the worst fill-head wait, for the phase of the stream
 localparam longint unsigned FillStreamSlack = 32;
