@@ -273,14 +273,15 @@ whole block.
    * - 28
      - p0 = (2^-110, 0, 0), p1 = (2^80, 2^80, 0), p2 = (2^81, 2^81, 0):
        the high products of c_z cancel exactly at 2^161, −2^-29 and 2^-30
-       lie below the 96-bit window, and c comes out zero (a false
-       ``KrlStWorldDegen``). The issue's hit with c near 2^142 fails the
-       same way.
+       lay below the 96-bit window, and c came out zero (a false
+       ``KrlStWorldDegen``). A hit whose edges' high parts cancel in every
+       component of c, with c near 2^142, failed the same way.
      - high
-     - ``krl_fp_sop_sum`` sums every product in a second window as well,
-       and returns its rounding when the first sum cancels.
-     - The operator testbench (both triangles' products, lost products at 14
-       depths), ``range_extreme`` (``c_beyond_fp32``).
+     - ``krl_fp_sop_sum`` rounds the exact sum of its products once, however
+       far apart they lie (row 36).
+     - The operator testbench (both triangles' products, and products at 14
+       depths under a cancelling pair, each against the exact sum rounded to
+       nearest even), ``range_extreme`` (``c_beyond_fp32``).
    * - 29
      - With the xf UVs, the major axis missed timing before placement
        (−169.7 ps).
@@ -296,19 +297,22 @@ whole block.
        sum is 2 units where the kept whole units are 4, and it lies outside
        the zero band, so c_z came out 0.25 instead of 0.5 with status OK.
      - high
-     - In a deep case every negative lost product gets its carry back, so
-       the first sum holds the whole units exactly, and a large one is
-       rounded with the second sum's sign as a signed sticky bit.
-     - The operator testbench (exact nearest-even check of deep sums,
-       random deep vectors), the geometry testbench (the triangle as a hit
-       and as UVs).
+     - ``krl_fp_sop_sum`` rounds the exact sum of its products once (row
+       36), so no product is dropped and c_z comes out as its exact value,
+       2^-1 − 2^-55, rounded once to 0.5.
+     - The operator testbench (the thin triangles' c_z against the exact sum
+       rounded to nearest even), the geometry testbench (the triangle as a
+       hit and as UVs).
    * - 31
      - Two or more products that lose bits just below the window can pass
        a rounding midpoint together, and ``res_o`` is one ulp off.
      - low
-     - None. The result stays within the operator's stated bound, which the
-       design states with the example.
-     - The operator testbench (a directed vector, against the bit model).
+     - The case no longer arises. ``krl_fp_sop_sum`` keeps every bit of
+       every product and rounds the exact sum once (row 36), so no products
+       lose bits and the result is the nearest even value.
+     - The operator testbench (the directed vector, and rounding ties that a
+       product far below breaks, each against the exact sum rounded to
+       nearest even).
    * - 32
      - ``krl_fp_mul`` returns −0 for +0 × −1, where a one-term sum gives
        +0, and ``krl_fp_two_diff`` returns −0 for −0 − (−0).
@@ -336,6 +340,86 @@ whole block.
        the same cycle for cycle.
      - ``make synth SYNTH_TOP=krl_intake`` (+233.0 ps), formal/dispatch,
        the intake unit test.
+
+Fill-class wait, exact sums and vertex weights
+==============================================
+
+Three later faults were shown by directed hits at the block's ports, and a
+fourth lay in the first fix of row 35. Each changed the design as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - Warps 24 to 31 each send one hit on an uncached texture, so that one
+       100-cycle fill releases their eight heads together, and from cycle 40
+       warps 0 to 23 offer a cached hit with a 60-cycle read every even
+       cycle for 8,000 cycles. Some prompt head is always short of slack when
+       the fill share falls due, so every share was given up, and 6 of the 8
+       released heads were answered only after the stream ended, the last
+       8,139 cycles after its acceptance. The wait grew with the stream.
+     - high
+     - The dispatcher counts the fill shares given up in a row. After 8 and
+       after 40 the intake skips one accept slot, so that one read latency
+       later a pick slot comes free and the share is taken. After 64 the
+       intake closes the hit port until no fill head is left. No fill pick is
+       forced. Every hit is answered within 17,920 cycles of its latest event
+       (*Krump-LOD interface*, section Latency), and the dispatch proof takes
+       the intake's closed port as an assumption.
+     - Top-level tests ``fill_stream`` (6,000 and 12,000 cycles of stream,
+       the wait must not grow) and ``latency_stream`` (case B). The intake
+       unit test's fill stream and bunched stream, the fill-wait assertion
+       ``fill_wait_a`` and the dispatch proof.
+   * - 36
+     - p0 = (−2^127, −2^127, 0), p1 = (3, 2, 0), p2 = (2, 1, 0): the
+       products of the high edge parts of c_z cancel in the first window and
+       those of high and low parts cancel exactly in the second. The
+       products of the low parts (3 and −4) lay below both windows and were
+       dropped, so the hit returned status 1 (``KrlStWorldDegen``) instead of
+       c = (0, 0, −1). The same pattern in the UV values returned status 2.
+     - high
+     - ``krl_fp_sop_sum`` is an exact accumulator. Every empty span of more
+       than G bits between products is closed up to G bits, which changes
+       neither the rounding nor the residual, so the sum is rounded once
+       from its exact value however far apart the products lie. The window
+       width parameter is gone.
+     - The operator testbench (exact nearest-even check of every vector,
+       vectors of several cancelling tiers, the (H, m) triangles). Top-level
+       test ``cross_two_level``.
+   * - 37
+     - p0 lies about 1.7·10^19 from p1 and p2, which lie about 3,000 apart,
+       so B1 = 9.18·10^35 and B1 + B2 = −1.44·10^20 (2^-52.5 of B1), and
+       v0 = 9.2·10^21 carries that sum into the image. The weight of p0 was
+       taken as −(B1 + B2) from high and low pairs good to about 2^-48 of
+       their terms, so the axis came out (1.0, 0) for the exact
+       (0.000158, 1.0).
+     - medium
+     - The position phase forms the weight of every vertex from the edge
+       opposite it, and ``krl_major_axis`` sums the image from the UV
+       differences to a pivot vertex with one rounding (*Krump-LOD design*,
+       section Curvature and the major axis).
+     - The geometry feature testbench (far-vertex triangles and the hit
+       above as a directed case, all three weights). Top-level tests
+       ``axis_weight_cancel`` and ``range_random``.
+   * - 38
+     - The first fix of row 35 forced the fill pick after 128 given-up
+       shares. Where the memory bunches the records so that the R channel is
+       busy in every slot, a skipped accept slot does not come back, and a
+       cached hit at its warp's head could miss the latency limit by about 2
+       cycles for each forced pick.
+     - medium
+     - No pick is forced. After 64 given-up shares the intake closes the hit
+       port instead, so a prompt head under the latency limit never loses a
+       slot that it needs.
+     - The intake unit test's bunched stream (the port closes, every
+       released head leaves within 396 cycles of its fill and every prompt
+       pick within its slack), the closed-port assertion ``close_len_a``.
 
 Texture sampler
 ===============

@@ -115,9 +115,10 @@ in flight, and a response valid in that time fails it. Response valid is also
 checked low in reset and in cycle 0 with the readies.
 
 The directed tests ``degen_cancel``, ``cross_two_level``, ``axis_needle``,
-``axis_weight_cancel`` and ``range_extreme`` report their hits that differ from the model in one error line, which names
-each such hit with every field that fails its check. The details of each hit
-are printed on lines of their own.
+``axis_weight_cancel`` and ``range_extreme`` report their hits that differ
+from the model in one error line, which names each such hit with every field
+that fails its check. The details of each hit are printed on lines of their
+own.
 
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
 pattern of the one error message its known issue explains. Its failure counts
@@ -330,7 +331,7 @@ run as for any other test.
        2-cycle reads stream from warps 8 to 31. Every hit at its warp's head
        with its descriptor cached must meet the limit of ``latency``, no
        screened hit may send a read, and every released head must be
-       answered before the stream ends. The last check is the known failure.
+       answered before the stream ends.
    * - ``fill_stream``
      - Four rounds, each from reset. One hit on each of textures 0 to 3
        fills the cache, warps 24 to 31 then send one hit each on the uncached
@@ -339,11 +340,14 @@ run as for any other test.
        cycles. Records end 61 cycles after their AR (2 in two of the rounds)
        and the fill 100 cycles after its AR, with every ready high. Every hit
        must be answered and match the model, and every stream hit that the
-       latency limit covers must meet it. The interface bounds the wait only
-       of such hits, so the test holds each released head to
-       ``FillWaitLimit`` (1,000 cycles) from its acceptance, and its worst
-       wait may grow by at most 32 cycles from the shorter stream to the
-       longer. The released heads are the known failure.
+       latency limit covers must meet it. Each released head must be
+       answered within ``FillWaitLimit`` (17,920 cycles) of its acceptance,
+       the bound that *Krump-LOD interface* (section Latency) gives every
+       hit. Acceptance is the earliest of the events that the interface
+       counts from, so the test counts at least as many cycles as the
+       interface. The worst wait of the released heads may also grow by at
+       most 32 cycles from the shorter stream to the longer, so a head that waits for as long as the stream
+       lasts fails even where its wait stays under the bound.
    * - ``throughput``, ``throughput_burst``
      - 6,000 hits with 91% descriptor hits and read latency of 50 to 200
        cycles, from a memory that returns a beat every cycle it has one due,
@@ -407,7 +411,8 @@ run as for any other test.
        axis must be zero.
    * - ``range_extreme``
      - Twelve hits whose intermediates leave the FP32 range: a component of
-       c beyond it, with and without a cancelling window, 2·w_hit/D below it
+       c beyond it, once with the products of the edges' high parts
+       cancelling in every component and once without, 2·w_hit/D below it
        (world scale about 2^50) and above it (world scale about 2^-30), c·c
        beyond it with ``secondary`` clear, coordinates from 2^-110 to 2^80 in
        one triangle, w_hit beyond it, an edge low part below 2^-126, a sliver
@@ -425,7 +430,10 @@ run as for any other test.
        field is checked against the model. The test fails unless the model
        reports at least 200 hits for each kind of intermediate beyond the
        FP32 range that the build computes, 200 of each status and 200 whose
-       c or A_uv cancels in the first window of its sum.
+       c or A_uv cancels deeply. Such a sum, formed from the high and low
+       parts of its differences, ends within 24 bits of the place 96 bits
+       below its largest product, and some of its products have bits below
+       that place, so a sum that kept only the top 96 bits would lose it.
    * - ``cone_mirror``
      - 1,600 hits on the mirror mesh with stalls, half of them single and the
        rest along rays traced through up to four reflections, each hit
@@ -679,12 +687,13 @@ tag go first, in the dispatcher and in the reorder buffer. The specification
 gives no tighter wait for a ready tag that is not its warp's head, and the
 wait bound of a fill-class head (17,664 cycles) is far looser than this count,
 so we use neither. The count also takes the hit port to be ready whenever a
-tag is free, so it leaves out the slots that the dispatcher skips, and the
-closed port, while a fill-class head is held back. The bound needs reads that end within 200 cycles, which the
-testbench memory does not keep to, so its runs do not test it. With the worst
-read of the runs (330 cycles, so R = 333) the same count gives
-126 / 1043 = 0.121, and every run stays well above that and above 126 over
-its own worst tag life.
+tag is free. It therefore leaves out the accept slots that the dispatcher has
+the intake skip, and the cycles in which it has the port closed, while a
+fill-class head is held back. The bound needs reads that end within 200
+cycles, which the testbench memory does not keep to, so its runs do not test
+it. With the worst read of the runs (330 cycles, so R = 333) the same count
+gives 126 / 1043 = 0.121, and every run stays well above that and above 126
+over its own worst tag life.
 
 Unit testbenches
 ================
@@ -705,9 +714,9 @@ Unit testbenches
        the pick rule with its two classes of warp heads, the keys, the hold,
        the fill share, the given-up count, the closed port and the rotating
        pointers. Position results, records and descriptors arrive in varied
-       orders over fourteen settings, each started
-       by a reset, most under traffic. A tag that becomes ready alone must be
-       dispatched within three cycles. In the ninth setting one fill releases
+       orders over fourteen settings, each started by a reset, most under
+       traffic. A tag that becomes ready alone must be dispatched within
+       three cycles. In the ninth setting one fill releases
        the heads of warps 0 to 30 together, and the RLAST of warp 31's hit,
        whose descriptor hit, comes six cycles later. That head must leave
        within three cycles of its record, with at least 27 released heads
@@ -732,9 +741,8 @@ Unit testbenches
        skipped slot comes back. The port must close, every released head must
        leave within 2 × (``FillShare`` + ``GiveUpMax`` + 128) + 4 = 396 cycles
        of its fill, and every prompt pick must again stay within its slack.
-       The run must show held
-       report heads and fill picks given up. The waits of warp heads and other
-       tags are printed, not checked.
+       The run must show held report heads and fill picks given up. The waits
+       of warp heads and other tags are printed, not checked.
    * - ``attr_fetch``
      - The AXI master against a slave with random latency, reordering across
        IDs, interleaved beats, ``ARREADY`` stalls and long blocks, and SLVERR
@@ -753,48 +761,75 @@ Unit testbenches
        descriptor read must come from a good fill of the tag's texture that its
        lookup may see, and an error status only from a failed fill.
    * - ``geom``
-     - The xf operators against float64 rounded to xf. The exact difference and the
-       multiply (at three and at six cycles) must match bit for bit, and the
-       sums of products must be correctly rounded, or within 1 ulp where the
-       exponents spread past the window. Both phases run on random, thin and
-       grazing triangles at their fixed latencies, with the cross product
-       within 1 ulp, the dot products within 1/2 ulp of the rounded cross
-       product, the log2 terms within a bound, the position report and the
-       base write at their cycles, and a reset under traffic. A second
-       testbench runs the curvature term and the major axis through both
-       phases and the cone update with the real SFU lanes, in all four
+     - The xf operators against float64 rounded to xf. The exact difference
+       and the multiply (at three and at six cycles) must match bit for bit.
+       The sums of products must equal the double-double sum of their
+       products rounded to xf, or lie within 1 ulp of it where the products
+       spread too far apart for a double-double to hold their sum. Both
+       phases run on random, thin and grazing triangles at their fixed
+       latencies, with the cross product within 1 ulp, the dot products
+       within 1/2 ulp of the rounded cross product, the log2 terms within a
+       bound, the position report and the base write at their cycles, and a
+       reset under traffic. The thin triangle (2^-100, 2^-46, 0),
+       (2^45, 2^45, 0), (2^46, 2^46, 0) comes in one hit of 200 and one UV
+       record of 50, and its c_z must be the nearest xf of the double-double
+       value.
+
+       A second testbench runs the curvature term and the major axis through
+       both phases and the cone update with the real SFU lanes, in all four
        combinations of the two switches. It keeps the cone tables itself,
        dispatches each hit at the first cycle its position report allows or
        up to 32 cycles later, presents each group only in the cycle after its
        read, and fails a read of a row that the hit has not yet written.
        q1, q2 and the direction must match a double-double value bit for bit,
-       F must be within 2^-16 of it, and each unscaled weight pair within
-       2^-44·\|u\|·\|c\|. Directed hits whose intermediates leave the FP32
-       range (2·w_hit/D near 2^-143 and 2^142, c·c near 2^172, coordinates
-       from 2^-110 to 2^80, w_hit = 2^200, an edge low part of 2^-149 and a
-       curvature term that overflows or flushes) are checked for status, λ,
-       ``w_out``, ``γ_out`` and axis.
-       ``γ_out`` must meet the top-level bound, κ must have the right sign on
-       spheres hit from outside and inside, and the axis must be within 2^-10
-       on slivers, ordinary triangles and needle UV maps (one coordinate 2^16
-       to 2^30 times the others), against a double-double evaluation of B1
-       and B2 wherever float64 comes within 2^-12 of it. Apart from the
-       directed range hits, λ is not checked there, and λ_minor only against
-       λ (at most 4 levels below it). A third
-       testbench (``tb_krl_fp_sop``) checks ``res_o`` and ``res_lo_o`` of
-       sixteen parameter sets of ``krl_fp_sop`` bit for bit against a model on
-       4,160-bit integers, with exact zeros, correct rounding and the bound for
-       products that lose bits checked from the exact sum. Because the model
-       follows the operator's windows, a separate nearest-even rounding of the
-       exact sum checks every deep sum that loses nothing below its second
-       window. One random vector in 16 of the sets of five or more terms is
-       such a sum (a cancelling pair, whole units up to 2^44 with exact ties,
-       and one to three lost products 2^100 to 2^400 below, the first
-       negative), and three directed vectors hold two thin-triangle c_z sums
-       and two lost products that pass a midpoint together. The first
-       testbench has the thin triangle (2^-100, 2^-46, 0), (2^45, 2^45, 0),
-       (2^46, 2^46, 0) in one hit of 200 and one UV record of 50, whose c_z
-       must be the nearest xf of the double-double value.
+       and F must be within 2^-16 of it. Each of the three vertex weights
+       (d × g_k)·c, with g_k the edge opposite vertex k, must be within
+       2^-44·\|d × g_k\|·\|c\| of its double-double value as a high and
+       low pair, and weights that are all zero must come out as zeros.
+       Directed hits whose intermediates leave the FP32 range (2·w_hit/D near
+       2^-143 and 2^142, c·c near 2^172, coordinates from 2^-110 to 2^80,
+       w_hit = 2^200, an edge low part of 2^-149 and a curvature term that
+       overflows or flushes) are checked for status, λ, ``w_out``, ``γ_out``
+       and axis. ``γ_out`` must meet the top-level bound, and κ must have the
+       right sign on spheres hit from outside and inside. The axis must be
+       within 2^-10 of a double-double evaluation wherever float64 comes
+       within 2^-12 of it, on slivers, ordinary triangles, needle UV maps (one
+       coordinate 2^16 to 2^30 times the others) and far-vertex triangles. In
+       these one vertex lies 2^20 to 2^60 times farther from the other two
+       than they are apart, so the weights of the near vertices nearly
+       cancel. Half of their UV maps are affine in the positions. The others
+       have UV values up to 1 and, for a distance ratio of 2^f, a coordinate
+       of 2^(f + 8) to 2^(f + 24) at the far vertex, which carries the
+       cancelled sum into the image. The far-vertex example of *Krump-LOD
+       design* (section Curvature and the major axis) is also sent as a
+       directed hit. Its double-double axis is checked first against
+       (0.000158, 1.0), and the hit fails unless it has status OK, a
+       projection of at least 2^-10·\|d\| and a float64 evaluation within
+       2^-12, so that its axis is always checked. Apart from the directed
+       range hits, λ is not checked there, and λ_minor only against λ (at
+       most 4 levels below it).
+
+       A third testbench (``tb_krl_fp_sop``) runs sixteen parameter sets of
+       ``krl_fp_sop``, the ten that the design instantiates and six other
+       sizes, from 1 to 11 terms. On every vector ``res_o`` must equal, bit
+       for bit, the exact sum of the products rounded once to nearest even,
+       and ``res_lo_o`` the exact residual rounded once, or zero in a set
+       without the low part. The exact sum is an integer of 4,160 bits, and
+       the rounding is checked both by the model and by a nearest-even
+       rounding written apart from it. Besides random operands over the whole
+       xf range (exact zeros, overflow, flush, carries into the next binade
+       and sums near both ends), random vectors stack tiers of products far
+       apart or near the distance at which the operator closes an empty span.
+       A tier is an exact pair, a product with both xf parts of its negation,
+       a pair one ulp apart, a product with only the high part of its
+       negation, or a single product. Every set of 3, 5 and 7 or more terms
+       must see 1, 2 and 3 cancelled tiers above a result, and results must
+       reach both ends of the exponent range, saturate and flush. The
+       directed vectors include the triangles of ``cross_two_level`` at its
+       nine (H, m) pairs, in the planes z = 0 and x = 0, with every sign
+       flipped and with the rounded result subtracted as a ninth term, and
+       rounding ties at 2^0, or in the residual at 2^-300, that a product
+       near 2^-600 or 2^-700 breaks under one or two cancelled tiers.
    * - ``sfu``
      - log2, reciprocal and reciprocal square root against float64 within 2^-20
        (absolute for log2, relative for the others), over every mantissa of a
@@ -889,16 +924,15 @@ Rounding outcomes
 -----------------
 
 ``krl_fp_sop`` (in ``krl_fp_sop_sum``) and ``krl_fp_mul`` round to nearest
-even, flush and saturate
-in one package function, ``fp32_round_pack``, and Verilator places no line or
-branch points in package functions. We count its outcomes instead with cover
-points bound onto the signals around the call (the biased exponent, the
-mantissa, guard and sticky bits fed to it, and the packed result). Each point
-asks for both the outcome and the result it must give: saturation to
-infinity, a flush to a zero of the right sign, a rounding carry into the
-exponent, and for the sum an exact zero from nonzero products. A flush of the
-product only counts with two nonzero operands, because a zero operand is also
-packed as a flush.
+even, flush and saturate in one package function, ``xf_round_pack``, and
+Verilator places no line or branch points in package functions. We count its
+outcomes instead with cover points bound onto the signals around the call
+(the biased exponent, the mantissa, guard and sticky bits fed to it, and the
+packed result). Each point asks for both the outcome and the result it must
+give: saturation to infinity, a flush to a zero of the right sign, a rounding
+carry into the exponent, and for the sum an exact zero from nonzero products.
+A flush of the product only counts with two nonzero operands, because a zero
+operand is also packed as a flush.
 
 The operators have no valid, so every operator instance gets its own cover,
 bound into the unit that owns it, and a point counts only in a cycle whose
@@ -1005,12 +1039,12 @@ the constraints are not vacuous.
        port is closed for at most 2T = 8 cycles at a time. A ready tag that
        is not a head is dispatched by the T-th rotating pick of another tag at
        the latest. Those picks come only while no head is ready, and such a
-       tag otherwise leaves once it is a head. The fill bound holds only with
-       the intake keeping the port closed, so the harness assumes that while
-       the dispatcher asks for it, a tag dispatched does not become ready
-       again, and counts every other tag as allocated, since the intake can
-       have all its tags in flight. The induction closes because the harness
-       also bounds the picks a fill head can still wait, from its distance to
+       tag otherwise leaves once it is a head. The fill bound needs the intake
+       to keep the port closed while the dispatcher asks for it. The harness
+       therefore assumes that a tag dispatched in that time does not become
+       ready again, and it counts every other tag as allocated, since the
+       intake can have all its tags in flight. The induction closes because
+       the harness also bounds the picks a fill head can still wait, from its distance to
        the fill pointer, the share count and the given-up count while the
        port is open and from the tags not yet dispatched while it is closed,
        bounds the closed cycles by the tags dispatched in them, and bounds
@@ -1022,11 +1056,11 @@ the constraints are not vacuous.
        its head bound, a report head picked ahead of the queue, a pick from
        the hold and a fill wait of 24 cycles, the longest there can be with
        two heads, because a share is given up only with a third head. The
-       second reaches a head wait of 8 cycles, two short of its bound, a fill
-       wait of 34 cycles, six short of its bound so that the cover depth stays
-       at 38, three new heads in one cycle, a share given up with its skipped accept
-       slot, a closed port, a fill pick while it is closed and a closing of
-       the full 8 cycles. The harness keeps a ready tag ready, in its class,
+       second reaches a head wait of 8 cycles, two short of its bound, and a
+       fill wait of 34 cycles, six short of its bound, which keeps the cover
+       depth at 38. It also reaches three new heads in one cycle, a share
+       given up with its skipped accept slot, a closed port, a fill pick
+       while it is closed and a closing of the full 8 cycles. The harness keeps a ready tag ready, in its class,
        and a ready head a head until dispatch, and marks no more heads than
        there are warps, which the warp list proof shows. The cover runs use
        Bitwuzla.
