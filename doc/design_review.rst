@@ -293,8 +293,8 @@ whole block.
      - ``make synth SYNTH_TOP=krl_major_axis`` (+282.5 ps).
    * - 30
      - p0 = (2^-100, 2^-46, 0), p1 = (2^45, 2^45, 0), p2 = (2^46, 2^46, 0):
-       two negative products of c_z lie wholly below the window, the first
-       sum is 2 units where the kept whole units are 4, and it lies outside
+       two negative products of c_z lay wholly below the window, the first
+       sum was 2 units where the kept whole units were 4, and it lay outside
        the zero band, so c_z came out 0.25 instead of 0.5 with status OK.
      - high
      - ``krl_fp_sop_sum`` rounds the exact sum of its products once (row
@@ -304,8 +304,8 @@ whole block.
        rounded to nearest even), the geometry testbench (the triangle as a
        hit and as UVs).
    * - 31
-     - Two or more products that lose bits just below the window can pass
-       a rounding midpoint together, and ``res_o`` is one ulp off.
+     - Two or more products that lost bits just below the window could pass
+       a rounding midpoint together, and ``res_o`` was then one ulp off.
      - low
      - The case no longer arises. ``krl_fp_sop_sum`` keeps every bit of
        every product and rounds the exact sum once (row 36), so no products
@@ -378,8 +378,8 @@ fourth lay in the first fix of row 35. Each changed the design as below.
        ``fill_wait_a`` and the dispatch proof.
    * - 36
      - p0 = (−2^127, −2^127, 0), p1 = (3, 2, 0), p2 = (2, 1, 0): the
-       products of the high edge parts of c_z cancel in the first window and
-       those of high and low parts cancel exactly in the second. The
+       products of the high edge parts of c_z cancelled in the first window
+       and those of high and low parts cancelled exactly in the second. The
        products of the low parts (3 and −4) lay below both windows and were
        dropped, so the hit returned status 1 (``KrlStWorldDegen``) instead of
        c = (0, 0, −1). The same pattern in the UV values returned status 2.
