@@ -43,9 +43,9 @@ run_one() {
     cover) kind="cover to depth $depth" ;;
   esac
   start=$(date +%s)
-  # The proofs share the machine with every other CI stage, and beside three layout runs that
-  # slowed the reorder buffer's proof from 42 s alone to 865 s, so the time-out leaves room.
-  (cd "$root/formal/$unit" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f -d "$work" "$unit.sby" "$task") \
+  # The proofs share the machine with every other CI stage, which slows the dispatch proof from
+  # about 1,150 s alone to over 1,800 s, so the time-out leaves room.
+  (cd "$root/formal/$unit" && timeout "${FORMAL_TIMEOUT:-3600}" sby -f -d "$work" "$unit.sby" "$task") \
     >"$out/${unit}_$task.log" 2>&1
   end=$(date +%s)
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/${unit}_$task.log" | tail -1)
