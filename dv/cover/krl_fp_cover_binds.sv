@@ -19,6 +19,7 @@ bind krl_geom_pos krl_geom_pos_fp_cover #(
     .QCycle     (QCycle),
     .HalfDCycle (HalfDCycle),
     .FCycle     (FCycle),
+    .SideCycle  (SideCycle),
     .WeightCycle(WeightCycle)
 ) u_fp_cover (
     .clk_i     (clk_i),

@@ -15,6 +15,7 @@ module krl_geom_pos_fp_cover
     parameter int unsigned QCycle = 1,
     parameter int unsigned HalfDCycle = 7,
     parameter int unsigned FCycle = 18,
+    parameter int unsigned SideCycle = 0,
     parameter int unsigned WeightCycle = 8
 ) (
     input logic             clk_i,
@@ -135,12 +136,16 @@ module krl_geom_pos_fp_cover
 
   // Major-axis weights
   if (Cfg.en_aniso) begin : g_aniso
-    // u on even cycles and v on odd cycles, from the hit's arrival
+    // The side vectors start as the hit arrives, before valid_q holds it.
+    logic [Latency:0] hit_valid;
+    assign hit_valid = {valid_q, in_valid_i};
+
+    // s1 on even cycles and s2 on odd cycles
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
       krl_fp_sop_cover u_side_cover (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
-          .operand_valid(in_valid_i || valid_q[1]),
+          .operand_valid(hit_valid[SideCycle] || hit_valid[SideCycle+1]),
           .sign         (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s5_sign_q),
           .exponent     (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.s5_exp_q),
           .mant         (krl_geom_pos.g_aniso.g_side[k].u_side.u_sum.mant),
@@ -152,11 +157,26 @@ module krl_geom_pos_fp_cover
       );
     end
 
+    // s0x on even cycles and s0y on odd cycles
+    krl_fp_sop_cover u_side0_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(hit_valid[SideCycle] || hit_valid[SideCycle+1]),
+        .sign         (krl_geom_pos.g_aniso.u_side0.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_side0.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_side0.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_side0.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_side0.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_side0.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_side0.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_side0.u_sum.result)
+    );
+
     // cx on even cycles and cy on odd cycles
     krl_fp_sop_cover u_c_xy_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .operand_valid(in_valid_i || valid_q[1]),
+        .operand_valid(hit_valid[SideCycle] || hit_valid[SideCycle+1]),
         .sign         (krl_geom_pos.g_aniso.u_c_xy.u_sum.s5_sign_q),
         .exponent     (krl_geom_pos.g_aniso.u_c_xy.u_sum.s5_exp_q),
         .mant         (krl_geom_pos.g_aniso.u_c_xy.u_sum.mant),
@@ -167,11 +187,11 @@ module krl_geom_pos_fp_cover
         .result       (krl_geom_pos.g_aniso.u_c_xy.u_sum.result)
     );
 
-    // cz on even cycles only, because the odd cycle sums zeros
+    // cz on even cycles and s0z on odd cycles
     krl_fp_sop_cover u_c_z_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .operand_valid(in_valid_i),
+        .operand_valid(hit_valid[SideCycle] || hit_valid[SideCycle+1]),
         .sign         (krl_geom_pos.g_aniso.u_c_z.u_sum.s5_sign_q),
         .exponent     (krl_geom_pos.g_aniso.u_c_z.u_sum.s5_exp_q),
         .mant         (krl_geom_pos.g_aniso.u_c_z.u_sum.mant),
@@ -182,7 +202,7 @@ module krl_geom_pos_fp_cover
         .result       (krl_geom_pos.g_aniso.u_c_z.u_sum.result)
     );
 
-    // B1 on even cycles and B2 on odd cycles
+    // w1 on even cycles and w2 on odd cycles
     krl_fp_sop_cover u_b_cover (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -195,6 +215,21 @@ module krl_geom_pos_fp_cover
         .zero         (krl_geom_pos.g_aniso.u_b.u_sum.s5_zero_q),
         .any_product  (|krl_geom_pos.g_aniso.u_b.u_sum.s2_nonzero_q),
         .result       (krl_geom_pos.g_aniso.u_b.u_sum.result)
+    );
+
+    // w0 beside w2 only, because the low parts of s0 and c are complete on that cycle alone
+    krl_fp_sop_cover u_b0_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[WeightCycle+1]),
+        .sign         (krl_geom_pos.g_aniso.u_b0.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_b0.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_b0.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_b0.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_b0.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_b0.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_b0.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_b0.u_sum.result)
     );
   end
 
