@@ -888,7 +888,7 @@ build. Between them the two builds elaborate both sides of every feature
 switch. Code that no build elaborates has no coverage points and is not
 counted.
 
-The 135 cover points are SVA ``cover property`` statements in bind modules
+Krump-LOD's cover points are SVA ``cover property`` statements in bind modules
 under ``dv/cover/``, bound into the RTL by ``krl_cover_binds.sv`` and
 ``krl_fp_cover_binds.sv``, so the RTL carries none of them. Every top-level
 build reads them through ``dv/cover/krl_cover.f``, whose ``krl_cover.vlt``
@@ -968,10 +968,11 @@ Results
 
 The figures come from ``make coverage`` over the part of ``make test`` that it
 reads, which is every unit testbench and every top-level test of the default
-and minimal builds, all instrumented. After the exclusions, 100% of 1,079 lines
-and 99.5% of 1,034 branches of Krump-LOD were covered, every file has 100% of
-its lines, and all 131 cover points were hit. Three files are below 100% of
-their branches.
+and minimal builds, all instrumented, from a clean-clone run of ``.ci/run``.
+After the exclusions, 100% of 1,097 lines and 99.2% of 1,043 branches of
+Krump-LOD were covered, every file has 100% of its lines, and every cover
+point of both blocks (187) was hit, each also by a top-level test. Six files
+are below 100% of their branches.
 
 .. table:: Files below 100% of branches (``make coverage``)
 
@@ -979,25 +980,24 @@ their branches.
    File                         Branches  Covered   Open arms
    ===========================  ========  ========  =========
    ``rtl/krl_oct_decode.sv``    12        91.7%     1
-   ``rtl/krl_major_axis.sv``    29        93.1%     2
+   ``rtl/krl_major_axis.sv``    39        94.9%     2
    ``rtl/krl_curvature.sv``     46        95.7%     2
+   ``rtl/krl_fp_sop_sum.sv``    30        96.7%     1
+   ``rtl/krl_intake.sv``        41        97.6%     1
+   ``rtl/krl_dispatch.sv``      80        98.8%     1
    ===========================  ========  ========  =========
 
-All five open arms are in the triangle geometry: the zero input of
-``int_to_fp`` and the small-residual arm of ``half`` in ``krl_curvature``,
-both clamps of ``to_axis`` in ``krl_major_axis``, and the -32768 arm of
-``magnitude`` in ``krl_oct_decode``. Each is an ``if`` whose body is an early
-``return``, and Verilator does not count such an arm. The calls did take
-them, because each function body ran more often than its ``else`` arm
-(4,763,736 calls of ``magnitude`` against 4,763,728 ``else`` arms, the eight
-others being the -32768 codes of the ``cover`` test, in an earlier run). We
-leave them in the figures rather than exclude reachable lines.
-
-``make coverage`` also lists the cover points that no top-level test hits.
-The only one is the rounding carry of ``krl_fp_mul_cover`` (``carry_c``),
-which the unit testbenches reach 14,988 times. The saturation and flush points
-of the same module are hit at the top level. Every point of
-``krl_fp_sop_cover`` is hit at the top level.
+Five open arms were in the triangle geometry before the current dispatcher
+and sum of products: the zero input of ``int_to_fp`` and the small-residual
+arm of ``half`` in ``krl_curvature``, both clamps of ``to_axis`` in
+``krl_major_axis``, and the -32768 arm of ``magnitude`` in
+``krl_oct_decode``. Each is an ``if`` whose body is an early ``return``, and
+Verilator does not count such an arm, though the calls took them (4,763,736
+calls of ``magnitude`` against 4,763,728 ``else`` arms in an earlier run, the
+eight others being the -32768 codes of the ``cover`` test). The open arms of
+``krl_fp_sop_sum``, ``krl_intake`` and ``krl_dispatch`` are new with the
+exact sum and the paced hit port, and have not been traced to their lines.
+We leave every open arm in the figures rather than exclude reachable lines.
 
 Formal proofs
 =============
