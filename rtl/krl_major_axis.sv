@@ -132,7 +132,7 @@ module krl_major_axis
   int unsigned coord;
   xf_t [NumVerts-1:0] uv_xf, weight_now, weight_lo_now;
   logic [NumVerts-1:0][Fp32ExpW-1:0] uv_exp;
-  logic [VertexW-1:0] pivot;
+  logic [VertexW-1:0] pivot, first, second;
   xf_t uv_pivot_q, uv_first_q, uv_second_q;
   xf_t weight_first_q, weight_second_q, weight_first_lo_q, weight_second_lo_q;
 
@@ -152,26 +152,18 @@ module krl_major_axis
     end else begin
       pivot = VertexW'(2);
     end
+    first  = (pivot == VertexW'(2)) ? VertexW'(0) : pivot + VertexW'(1);
+    second = (pivot == VertexW'(0)) ? VertexW'(2) : pivot - VertexW'(1);
   end
 
   always_ff @(posedge clk_i) begin
-    case (pivot)
-      VertexW'(1): begin
-        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[1], uv_xf[2], uv_xf[0]};
-        {weight_first_q, weight_second_q} <= {weight_now[2], weight_now[0]};
-        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[2], weight_lo_now[0]};
-      end
-      VertexW'(2): begin
-        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[2], uv_xf[0], uv_xf[1]};
-        {weight_first_q, weight_second_q} <= {weight_now[0], weight_now[1]};
-        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[0], weight_lo_now[1]};
-      end
-      default: begin
-        {uv_pivot_q, uv_first_q, uv_second_q} <= {uv_xf[0], uv_xf[1], uv_xf[2]};
-        {weight_first_q, weight_second_q} <= {weight_now[1], weight_now[2]};
-        {weight_first_lo_q, weight_second_lo_q} <= {weight_lo_now[1], weight_lo_now[2]};
-      end
-    endcase
+    uv_pivot_q         <= uv_xf[pivot];
+    uv_first_q         <= uv_xf[first];
+    uv_second_q        <= uv_xf[second];
+    weight_first_q     <= weight_now[first];
+    weight_second_q    <= weight_now[second];
+    weight_first_lo_q  <= weight_lo_now[first];
+    weight_second_lo_q <= weight_lo_now[second];
   end
 
   // Image as ua wa + ub wb - uj wa - uj wb, with each weight taken as its high and low part
