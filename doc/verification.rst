@@ -115,9 +115,9 @@ in flight, and a response valid in that time fails it. Response valid is also
 checked low in reset and in cycle 0 with the readies.
 
 The directed tests ``degen_cancel``, ``cross_two_level``, ``axis_needle``,
-``axis_weight_cancel`` and ``range_extreme`` report their hits that differ
-from the model in one error line, which names each such hit with every field
-that fails its check. The details of each hit are printed on lines of their
+``axis_weight_cancel``, ``axis_edge`` and ``range_extreme`` report their hits
+that differ from the model in one error line, which names each such hit with
+every field that fails its check. The details of each hit are printed on lines of their
 own.
 
 A test of ``dv/known_failures.list`` stays in the suite and is listed with the
@@ -373,6 +373,23 @@ run as for any other test.
        RLAST and lane j of every odd burst in 136 − 2j, so the 64 reads of a
        pair of bursts fall due in one cycle. It is a known failure, with a
        floor per build as for ``throughput_burst``.
+   * - ``throughput_fills``
+     - One hit on each of textures 0 to 15 (64 × 64 descriptors) fills the
+       cache, and then 12,000 hits are offered with ``hit_req_valid_i`` high
+       in every cycle, hit i from warp i mod 32, with reads of 50 to 200
+       cycles, every ready high and, in a build with the gate, one query per
+       clock beside them. In each block of 340 hits the first 31 (31 warps in
+       a row) look up one texture not seen before, so that one fill releases
+       all 31 heads together, and the rest look up textures 0 to 15 at
+       random. Its other lines use blocks of 170 with 16 sharing and of 96
+       with 9. The rate is the accepts over the cycles from 1,000 after the
+       first offer to the accept of the 64th hit from the end, and it must
+       reach 0.499. The slots without an accept are counted by cause as in
+       the other throughput tests, and none in the window may find a tag free
+       and the descriptor cache ready, because such traffic must not hold the
+       port low for the hits that a fill released. Every hit must match the
+       model and be answered within ``FillWaitLimit`` of its acceptance, and
+       every hit that the latency limit covers must meet it.
    * - ``degen_cancel``
      - Ten hits whose world cross product is exactly zero while its products
        span far more than 2^50: p1 = p2 with p0 2^50 to 2^80 away in
@@ -409,6 +426,22 @@ run as for any other test.
        (0.000158, 1.0) and hold every axis by component. Every field is
        checked against the model, and without the anisotropic footprint the
        axis must be zero.
+   * - ``axis_edge``
+     - A hit whose d projected runs along p2 − p0 to about 2^-43 of the
+       terms of the weight of vertex 1, with u1 and v1 (1,921 and 7,963) far
+       from the other two vertices, which differ by a small step at right
+       angles. The model must give it the axis (0.651044, −0.759040) and hold
+       it by component. Then 32 drawn hits for each band of cancellation from
+       2^-36 to 2^-44: a well-shaped triangle of size about 1, an FP32 d
+       stepped an ulp at a time until the weight of the vertex opposite the
+       edge falls in the band, that vertex's UVs 2^10.5 to 2^13 from the
+       others, and a step between the other two that makes both terms of the
+       image about the same size. The cancelling vertex takes each index in
+       turn. Every field is checked against the model, which holds the axis
+       by component wherever the interface does. At least half of the drawn
+       hits must be held that way, and the run prints per band how many were
+       held and how many differ. Without the anisotropic footprint the axis
+       must be zero.
    * - ``range_extreme``
      - Twelve hits whose intermediates leave the FP32 range: a component of
        c beyond it, once with the products of the edges' high parts

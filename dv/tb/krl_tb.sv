@@ -241,6 +241,7 @@ module krl_tb
   `include "krl_tb_tests_directed.svh"
   `include "krl_tb_tests_latency.svh"
   `include "krl_tb_tests_cancel.svh"
+  `include "krl_tb_tests_fills.svh"
 
   // Assert reset with an edge, so that flops with an asynchronous reset see it.
   initial #0.2 rst_n = 1'b0;

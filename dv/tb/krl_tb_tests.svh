@@ -1558,6 +1558,7 @@ task automatic run_test(string name);
     "throughput": test_throughput(0);
     "throughput_burst": test_throughput(1);
     "throughput_collide": test_throughput(1, 1);
+    "throughput_fills": test_throughput_fills();
     "cone_mirror": test_cone_mirror();
     "cone_flat": test_cone_flat();
     "aniso_random": test_aniso_random();
@@ -1579,6 +1580,7 @@ task automatic run_test(string name);
     "fill_stream": test_fill_stream();
     "cross_two_level": test_cross_two_level();
     "axis_weight_cancel": test_axis_weight_cancel();
+    "axis_edge": test_axis_edge();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   finish_test();

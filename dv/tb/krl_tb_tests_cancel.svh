@@ -235,3 +235,234 @@ task automatic test_axis_weight_cancel();
     $display("axis_weight_cancel: no anisotropic footprint in this build, axis must be zero");
   run_named("axis_weight_cancel", names, items);
 endtask
+
+// Major axes along an edge. d projected runs along the edge opposite one vertex, so that the
+// weight of that vertex is 2^-36 to 2^-44 of its terms, and the UVs of that vertex lie far from
+// the other two, whose small step at right angles gives a second term of the same size.
+localparam int EdgeCancelLow = 36;
+localparam int EdgeCancelHigh = 44;
+localparam int unsigned EdgeSearchSteps = 1 << 22;
+localparam int unsigned EdgeSecondEvery = 1 << 14;
+
+krl_ref_model edge_model;
+
+function automatic real edge_dot(real a[3], real b[3]);
+  return a[0] * b[0] + a[1] * b[1] + a[2] * b[2];
+endfunction
+
+function automatic real edge_ulp(real value);
+  logic [63:0] bits = $realtobits(value);
+  int exponent = int'(bits[62:52]) - 1023;
+  return 2.0 ** (exponent - 23);
+endfunction
+
+function automatic bit fp32_vector(real value[3]);
+  foreach (value[k]) if (from_fp32(to_fp32(value[k])) != value[k]) return 0;
+  return 1;
+endfunction
+
+// An FP32 d near wanted whose weight d·g lies between 2^-(exponent+1) and 2^-exponent of the
+// weight's terms. The component along which g is largest is solved for, and the other two are
+// stepped an ulp at a time until the rounding of the solved one leaves a weight in that band.
+function automatic bit edge_direction(real wanted[3], real g[3], real e1[3], real e2[3],
+                                      int exponent, output real d[3], output real ratio);
+  int solved = 0, first, second;
+  real first_start, first_ulp, second_ulp, solved_ulp, weight, terms;
+  real low = 2.0 ** (-exponent - 1), high = 2.0 ** (-exponent);
+  real e11 = edge_dot(e1, e1), e22 = edge_dot(e2, e2), e12 = edge_dot(e1, e2);
+  for (int axis = 1; axis < 3; axis++) if (magnitude(g[axis]) > magnitude(g[solved])) solved = axis;
+  first = (solved + 1) % 3;
+  second = (solved + 2) % 3;
+  first_start = from_fp32(to_fp32(wanted[first]));
+  d[second] = from_fp32(to_fp32(wanted[second]));
+  first_ulp = edge_ulp(first_start);
+  second_ulp = edge_ulp(d[second]);
+  solved_ulp = edge_ulp(from_fp32(to_fp32(wanted[solved])));
+  ratio = 1.0;
+
+  for (int unsigned step = 0; step < EdgeSearchSteps; step++) begin
+    int unsigned turn = step % EdgeSecondEvery;
+    real offset = real'((turn + 1) / 2);
+    if (turn == 0 && step != 0) d[second] += second_ulp;
+    d[first] = first_start + (turn % 2 == 0 ? offset : -offset) * first_ulp;
+    d[solved] = -(d[first] * g[first] + d[second] * g[second]) / g[solved];
+    d[solved] = $floor(d[solved] / solved_ulp + 0.5) * solved_ulp;
+    weight = edge_dot(d, g);
+    terms = magnitude(edge_dot(d, e1)) * e22 + magnitude(edge_dot(d, e2) * e12);
+    ratio = magnitude(weight) / terms;
+    if (ratio > low && ratio <= high && fp32_vector(d)) return 1;
+  end
+  return 0;
+endfunction
+
+function automatic word_case_t edge_case(string name, int exponent, int vertex, output real ratio);
+  real p[3][3], e1[3], e2[3], c[3], g[3], wanted[3], d[3];
+  real e11, e12, e22, c_norm, e2_norm, angle, size, sign;
+  real far_weight, near_weight, spread, step, base[2], uv[3][2], positions[9], uv_flat[6];
+  word_t normals[3] = '{default: '0};
+
+  // Well-shaped triangle of size about 1, with vertex 1 the cancelling one
+  forever begin
+    krl_scene::vec_t leg[2];
+    for (int axis = 0; axis < 3; axis++) p[0][axis] = from_fp32(to_fp32(uniform(-1.0, 1.0)));
+    foreach (leg[k]) leg[k] = scene.scale(scene.random_unit(), uniform(0.5, 1.5));
+    p[1] = '{
+        from_fp32(to_fp32(p[0][0] + leg[0].x)),
+        from_fp32(to_fp32(p[0][1] + leg[0].y)),
+        from_fp32(to_fp32(p[0][2] + leg[0].z))
+    };
+    p[2] = '{
+        from_fp32(to_fp32(p[0][0] + leg[1].x)),
+        from_fp32(to_fp32(p[0][1] + leg[1].y)),
+        from_fp32(to_fp32(p[0][2] + leg[1].z))
+    };
+    for (int axis = 0; axis < 3; axis++) begin
+      e1[axis] = p[1][axis] - p[0][axis];
+      e2[axis] = p[2][axis] - p[0][axis];
+    end
+    c = '{
+        e1[1] * e2[2] - e1[2] * e2[1],
+        e1[2] * e2[0] - e1[0] * e2[2],
+        e1[0] * e2[1] - e1[1] * e2[0]
+    };
+    e11 = edge_dot(e1, e1);
+    e22 = edge_dot(e2, e2);
+    e12 = edge_dot(e1, e2);
+    c_norm = $sqrt(edge_dot(c, c));
+    if (c_norm < 0.4 * $sqrt(e11 * e22)) continue;
+
+    // d along p2 - p0 and the normal, then moved to FP32 values that keep the weight in the band
+    for (int axis = 0; axis < 3; axis++) g[axis] = e1[axis] * e22 - e2[axis] * e12;
+    e2_norm = $sqrt(e22);
+    angle = uniform(0.2, 1.3);
+    size = log_uniform(-1.0, 1.0);
+    sign = coin() ? 1.0 : -1.0;
+    for (int axis = 0; axis < 3; axis++)
+    wanted[axis] = size *
+        (sign * $cos(angle) * e2[axis] / e2_norm + $sin(angle) * c[axis] / c_norm);
+    if (edge_direction(wanted, g, e1, e2, exponent, d, ratio)) break;
+  end
+
+  // Vertex 1 far out in UV, vertex 2 a small step from vertex 0 at right angles to it
+  far_weight = edge_dot(d, g);
+  near_weight = edge_dot(d, e2) * e11 - edge_dot(d, e1) * e12;
+  spread = log_uniform(10.5, 13.0);
+  angle = uniform(0.0, 6.283185307179586);
+  foreach (base[k]) base[k] = (coin() ? 1.0 : -1.0) * log_uniform(-23.0, -20.0);
+  step = (coin() ? 1.0 : -1.0) * magnitude(far_weight) * spread / magnitude(near_weight) *
+      log_uniform(-1.5, 1.5);
+  uv[0] = base;
+  uv[1] = '{base[0] + spread * $cos(angle), base[1] + spread * $sin(angle)};
+  uv[2] = '{base[0] - step * $sin(angle), base[1] + step * $cos(angle)};
+
+  // Vertices turned so that the cancelling one lands at the wanted index
+  for (int k = 0; k < 3; k++) begin
+    int from = (k - vertex + 4) % 3;
+    for (int axis = 0; axis < 3; axis++) positions[3*k+axis] = p[from][axis];
+    uv_flat[2*k]   = uv[from][0];
+    uv_flat[2*k+1] = uv[from][1];
+  end
+  return real_case(name, positions, d, 1.0, 0.0, 1.0, uv_flat, normals);
+endfunction
+
+task automatic test_axis_edge();
+  int unsigned bands = EdgeCancelHigh - EdgeCancelLow + 1, per_band, total_held = 0;
+  int unsigned band_hits[EdgeCancelHigh+1], band_held[EdgeCancelHigh+1];
+  int unsigned band_failed[EdgeCancelHigh+1];
+  int hit_band[$];
+  word_case_t given;
+  string names[$];
+  krl_hit_item items[$];
+  krl_ref_model::detail_t detail;
+  knobs.hits = 288;
+  start();
+  per_band   = (knobs.hits + bands - 1) / bands;
+  edge_model = new();
+  edge_model.set_cfg(krl_cfg_features(1, 1, 1));
+  for (int exponent = 0; exponent <= EdgeCancelHigh; exponent++) begin
+    band_hits[exponent]   = 0;
+    band_held[exponent]   = 0;
+    band_failed[exponent] = 0;
+  end
+
+  // d projected runs along p2 - p0 to about 2^-43, and u1, v1 = 1,921, 7,963
+  given = words_case(
+      "given",
+      {
+        "3f1477c5 be85b28b bf023d09 bf63c12f 3ee579f3 bec7cf8f 3e816a28 bf0ccc79 3f113737 ",
+        "3e7d76cf 3f468024 3fae8fa1 3f800000 0 3f800000 ",
+        "34c75f81 34fa661d 44f0308d 45f8dba6 34c77438 34fa611d 0 0 0"
+      },
+      1
+  );
+  begin
+    krl_hit_req_t  req;
+    record_words_t record;
+    desc_words_t   desc;
+    word_request(given, req, record, desc);
+    void'(edge_model.predict(req, record, desc, 0, 0, regs_shadow));
+    detail = edge_model.last_detail;
+  end
+  $display("axis_edge: given, model axis (%.6f, %.6f), float64 (%.6f, %.6f)%s", detail.axis_u,
+           detail.axis_v, detail.axis_float64_u, detail.axis_float64_v,
+           detail.axis_components ? ", held by component" : "");
+  if (!detail.axis_components || magnitude(
+          detail.axis_u - 0.651044
+      ) > 0.000001 || magnitude(
+          detail.axis_v + 0.759040
+      ) > 0.000001)
+    tb_error($sformatf(
+             "axis_edge: the model gives the axis (%.6f, %.6f)%s, expected (0.651044, -0.759040)",
+             detail.axis_u,
+             detail.axis_v,
+             detail.axis_components ? "" : " and does not hold it by component"
+             ));
+  names.push_back("given");
+  items.push_back(word_hit(given));
+  hit_band.push_back(-1);
+
+  // Drawn hits, the same number in each band of cancellation
+  for (int exponent = EdgeCancelLow; exponent <= EdgeCancelHigh; exponent++)
+    for (int unsigned n = 0; n < per_band; n++) begin
+      string name = $sformatf("edge_%0d_%0d", exponent, n);
+      real ratio;
+      word_case_t hit_case = edge_case(name, exponent, int'(n % 3), ratio);
+      krl_hit_req_t req;
+      record_words_t record;
+      desc_words_t desc;
+      word_request(hit_case, req, record, desc);
+      void'(edge_model.predict(req, record, desc, 0, 0, regs_shadow));
+      band_hits[exponent]++;
+      if (edge_model.last_detail.axis_components) begin
+        band_held[exponent]++;
+        total_held++;
+      end
+      $display("axis_edge: %s, weight 2^%.2f of its terms, exact axis (%.6f, %.6f)%s", name, $ln
+               (ratio) / $ln(2.0), edge_model.last_detail.axis_u, edge_model.last_detail.axis_v,
+               edge_model.last_detail.axis_components ? ", held by component" : "");
+      names.push_back(name);
+      items.push_back(word_hit(hit_case));
+      hit_band.push_back(exponent);
+    end
+
+  if (!Cfg.en_aniso)
+    $display("axis_edge: no anisotropic footprint in this build, axis must be zero");
+  run_named("axis_edge", names, items);
+
+  foreach (items[i]) if (hit_band[i] >= 0 && items[i].mismatch != "") band_failed[hit_band[i]]++;
+  for (int exponent = EdgeCancelLow; exponent <= EdgeCancelHigh; exponent++)
+    $display(
+        "FIGURES axis_edge: weight 2^-%0d to 2^-%0d of its terms, %0d hits, %s %0d, %s %0d",
+        exponent + 1,
+        exponent,
+        band_hits[exponent],
+        "held by component",
+        band_held[exponent],
+        "differ from the model",
+        band_failed[exponent]
+    );
+  if (2 * total_held < names.size() - 1)
+    tb_error($sformatf(
+             "axis_edge: only %0d of %0d drawn hits held by component", total_held, names.size() - 1
+             ));
+endtask

@@ -471,7 +471,7 @@ localparam int unsigned FillStreamStart = 40;
 localparam int unsigned FillStreamFill = 100;
 localparam logic [TexIdW-1:0] FillStreamColdTex = 16'd200;
 
-// Every hit is answered within 17,920 cycles of its latest event (*Krump-LOD interface*,
+// Every hit is answered within this many cycles of its latest event (*Krump-LOD interface*,
 // section Latency). We count from acceptance, which comes before the fill that releases the head.
 localparam longint unsigned FillWaitLimit = 17920;
 
