@@ -384,7 +384,8 @@ module krl_curvature
       .b_i({XfOne, root_sq_a_xf_q.hi, root_sq_a_xf_q.lo, root_sq_a_xf_q.hi, root_sq_a_xf_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_a),
-      .res_lo_o()
+      .res_lo_o(),
+      .res_tail_o()
   );
 
   krl_fp_sop #(
@@ -396,7 +397,8 @@ module krl_curvature
       .b_i({XfOne, root_sq_b_xf_q.hi, root_sq_b_xf_q.lo, root_sq_b_xf_q.hi, root_sq_b_xf_q.lo}),
       .neg_i(5'b01111),
       .res_o(residual_b),
-      .res_lo_o()
+      .res_lo_o(),
+      .res_tail_o()
   );
 
   // Dots: m0.q1, m0.q2, m0.d and m1.d on even cycles, (m1 - m0).q1, (m2 - m0).q2 and m2.d on odd
@@ -421,12 +423,13 @@ module krl_curvature
         .NumTerms(DotTerms),
         .Latency (SopLat)
     ) u_dot (
-        .clk_i   (clk_i),
-        .a_i     (dot_a[i]),
-        .b_i     (dot_b[i]),
-        .neg_i   ('0),
-        .res_o   (dot_res[i]),
-        .res_lo_o()
+        .clk_i     (clk_i),
+        .a_i       (dot_a[i]),
+        .b_i       (dot_b[i]),
+        .neg_i     ('0),
+        .res_o     (dot_res[i]),
+        .res_lo_o  (),
+        .res_tail_o()
     );
   end
 
@@ -467,12 +470,13 @@ module krl_curvature
       .NumTerms(DotTerms),
       .Latency (SopLat)
   ) u_facing (
-      .clk_i   (clk_i),
-      .a_i     ({root_b, root_a, root0_q}),
-      .b_i     ({diff_dot_q[2], base_dot_q[3], base_dot_q[2]}),
-      .neg_i   ('0),
-      .res_o   (facing),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       ({root_b, root_a, root0_q}),
+      .b_i       ({diff_dot_q[2], base_dot_q[3], base_dot_q[2]}),
+      .neg_i     ('0),
+      .res_o     (facing),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   // N = s1 D1 + s2 D2 + s1 C1 - s0 C1 + s2 C2 - s0 C2
@@ -488,12 +492,13 @@ module krl_curvature
       .NumTerms(MainTerms),
       .Latency (SopLat)
   ) u_main (
-      .clk_i   (clk_i),
-      .a_i     (main_a),
-      .b_i     (main_b),
-      .neg_i   (6'b000101),
-      .res_o   (main_sum),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (main_a),
+      .b_i       (main_b),
+      .neg_i     (6'b000101),
+      .res_o     (main_sum),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   // F times the scaled dots, F s0 Cj on odd cycles and F sj Cj on even cycles
@@ -570,12 +575,13 @@ module krl_curvature
       .NumTerms(SumTerms),
       .Latency (SopLat)
   ) u_sum (
-      .clk_i   (clk_i),
-      .a_i     (sum_a),
-      .b_i     (sum_b),
-      .neg_i   (sum_neg),
-      .res_o   (sum),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (sum_a),
+      .b_i       (sum_b),
+      .neg_i     (sum_neg),
+      .res_o     (sum),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   late_t late_out;

@@ -1,16 +1,18 @@
-// Stages 1 to 7 of krl_fp_sop: order, place, carry-save sum, normalize, round and low part
+// Stages 1 to 8 of krl_fp_sop: order, place, carry-save sum, normalize, round, low part and tail
 //
 // We add every exact product into one accumulator in which the products keep their true
 // distances, except that an empty span of more than Gap bits under a product is closed up to
 // exactly Gap bits. Whatever lies below such a span stays far under the last place of whatever
 // lies above it, so the closed-up sum rounds just as the exact one does, and only the exponent
 // has to add back the bits that were closed above its leading bit. With HasLow set, stages 6 and
-// 7 round the residual of that sum once more.
+// 7 round the residual of that sum once more. With HasTail set as well, stage 8 adds a third
+// word, so that the three words hold the residual rounded to 48 bits.
 module krl_fp_sop_sum
   import krl_pkg::*;
 #(
     parameter int unsigned NumTerms = 8,
-    parameter bit HasLow = 1'b0
+    parameter bit HasLow = 1'b0,
+    parameter bit HasTail = 1'b0
 ) (
     input  logic                               clk_i,
     input  logic [NumTerms-1:0][   XfExpW-1:0] exp_a_i,
@@ -19,15 +21,19 @@ module krl_fp_sop_sum
     input  logic [NumTerms-1:0][Fp32PartW-1:0] part_hi_i,
     input  logic [NumTerms-1:0]                sign_i,
     output xf_t                                res_o,
-    output xf_t                                res_lo_o
+    output xf_t                                res_lo_o,
+    output xf_t                                res_tail_o
 );
 
   localparam int unsigned CountW = $clog2(NumTerms + 1);
 
   // Products under an empty span of Gap bits add up to less than 2^-26 of the last place above
-  // it, which keeps the rounding of the closed-up sum exact. Span is the largest distance kept
-  // between the top bits of two neighbouring products.
-  localparam int unsigned Gap = CountW + XfMantW + 2;
+  // it, which keeps the rounding of the closed-up sum exact. The tail reads 48 bits and a guard
+  // under the residual's leading bit, so with HasTail the span takes another 24 bits and
+  // nothing under a closed span reaches those bits. Span is the largest distance kept between
+  // the top bits of two neighbouring products.
+  localparam int unsigned RoundedWords = HasTail ? 2 : 1;
+  localparam int unsigned Gap = CountW + RoundedWords * XfMantW + 2;
   localparam int unsigned Span = Fp32ProdW + Gap;
   localparam int unsigned SpanW = $clog2(Span + 1);
   localparam int unsigned MaxPlace = (NumTerms - 1) * Span;
@@ -294,7 +300,8 @@ module krl_fp_sop_sum
   logic [MagChunks*ChunkW-1:0] mag_padded;
   logic [MagChunks-1:0] mag_chunk_set;
   logic [MagChunks-1:0][ChunkCountW-1:0] mag_chunk_zeros;
-  logic [$clog2(MagChunks+1)-1:0] mag_first;
+  localparam int unsigned MagFirstW = $clog2(MagChunks + 1);
+  logic [MagFirstW-1:0] mag_first, mag_pick;
 
   assign mag_padded = {s4_mag_q, {(MagChunks * ChunkW - MagW) {1'b0}}};
 
@@ -316,7 +323,10 @@ module krl_fp_sop_sum
       .count_o(mag_first)
   );
 
-  assign mag_zeros = MagCountW'({mag_first, mag_chunk_zeros[mag_first][ChunkCountW-2:0]});
+  // A zero sum has no first chunk. Chunk 0 then stands in, whose low count bits are zero, so the
+  // count is the padded width.
+  assign mag_pick  = mag_first < MagFirstW'(MagChunks) ? mag_first : '0;
+  assign mag_zeros = MagCountW'({mag_first, mag_chunk_zeros[mag_pick][ChunkCountW-2:0]});
 
   always_comb begin
     for (int i = 0; i < NumTerms; i++) begin
@@ -418,7 +428,8 @@ module krl_fp_sop_sum
     logic [LowChunks*LowChunkW-1:0] residual_padded;
     logic [LowChunks-1:0] residual_chunk_set;
     logic [LowChunks-1:0][LowChunkCountW-1:0] residual_chunk_zeros;
-    logic [$clog2(LowChunks+1)-1:0] residual_first;
+    localparam int unsigned LowFirstW = $clog2(LowChunks + 1);
+    logic [LowFirstW-1:0] residual_first, residual_pick;
 
     assign residual_padded = {residual, {(LowChunks * LowChunkW - LowW) {1'b0}}};
 
@@ -441,8 +452,9 @@ module krl_fp_sop_sum
         .count_o(residual_first)
     );
 
+    assign residual_pick = residual_first < LowFirstW'(LowChunks) ? residual_first : '0;
     assign residual_zeros = LowCountW'({
-      residual_first, residual_chunk_zeros[residual_first][LowChunkCountW-2:0]
+      residual_first, residual_chunk_zeros[residual_pick][LowChunkCountW-2:0]
     });
 
     // A product whose top lies above the residual's top place is covered whatever its count.
@@ -475,6 +487,7 @@ module krl_fp_sop_sum
     logic [NumTerms-1:0] low_covered, low_last;
     logic [XfExpSumW-1:0] low_excess;
     logic [XfExpW-1:0] res_exp;
+    krl_fp_exp_t low_exp;
     xf_t low;
 
     always_comb begin
@@ -494,6 +507,7 @@ module krl_fp_sop_sum
       end
 
       low_norm = {s6_residual_q, 2'b00} << s6_zeros_q;
+      low_exp  = s6_exp_q - krl_fp_exp_t'(s6_zeros_q) - krl_fp_exp_t'(low_excess);
       res_exp  = res_o[XfFracW+:XfExpW];
       if (res_exp == '0) begin
         low = res_o;
@@ -504,7 +518,7 @@ module krl_fp_sop_sum
       end else begin
         low = xf_round_pack(
           s6_sign_q,
-          s6_exp_q - krl_fp_exp_t'(s6_zeros_q) - krl_fp_exp_t'(low_excess),
+          low_exp,
           low_norm[RoundW-1-:XfMantW],
           low_norm[RoundW-1-XfMantW],
           |low_norm[RoundW-2-XfMantW:0]
@@ -515,8 +529,90 @@ module krl_fp_sop_sum
     always_ff @(posedge clk_i) begin
       res_lo_o <= low;
     end
+
+    // Stages 7 and 8: tail
+    // The residual rounded to 48 bits less the low word is what the tail holds. It fits 25 bits
+    // at the place of the 48th bit, and it has the opposite sign when the low word was rounded
+    // up. A zero or infinite sum passes the low word on.
+    if (HasTail) begin : g_tail
+      localparam int unsigned TailW = XfMantW + 1;
+      localparam int unsigned TailCountW = $clog2(TailW + 1);
+      localparam int unsigned LowGuard = RoundW - 1 - XfMantW;
+      localparam int unsigned TailGuard = LowGuard - XfMantW;
+
+      if (TailGuard < 1) begin : g_bad_tail
+        $error("krl_fp_sop_sum: the residual is too narrow for a tail");
+      end
+
+      logic [XfMantW-1:0] tail_bits, tail_flip;
+      logic [TailW-1:0] tail_mag;
+      logic low_up, tail_up;
+
+      always_comb begin
+        tail_bits = low_norm[LowGuard-:XfMantW];
+        tail_flip = ~tail_bits;
+        low_up = low_norm[LowGuard] && (|low_norm[LowGuard-1:0] || low_norm[LowGuard+1]);
+        tail_up = low_norm[TailGuard] && (|low_norm[TailGuard-1:0] || tail_bits[0]);
+        if (low_up) begin
+          tail_mag = TailW'(tail_flip) + TailW'(!tail_up);
+        end else begin
+          tail_mag = TailW'(tail_bits) + TailW'(tail_up);
+        end
+      end
+
+      logic [TailW-1:0] s7_tail_q;
+      krl_fp_exp_t s7_tail_exp_q;
+      logic s7_tail_sign_q, s7_pass_q;
+
+      always_ff @(posedge clk_i) begin
+        s7_tail_q      <= tail_mag;
+        s7_tail_exp_q  <= low_exp - krl_fp_exp_t'(XfMantW - 1);
+        s7_tail_sign_q <= s6_sign_q ^ low_up;
+        s7_pass_q      <= res_exp == '0 || res_exp == XfExpMax;
+      end
+
+      logic [TailCountW-1:0] tail_zeros;
+      logic [TailW-1:0] tail_norm;
+      xf_t tail;
+
+      krl_fp_lzc #(
+          .Width(TailW)
+      ) u_tail_lzc (
+          .in_i   (s7_tail_q),
+          .count_o(tail_zeros)
+      );
+
+      always_comb begin
+        tail_norm = s7_tail_q << tail_zeros;
+        if (s7_pass_q) begin
+          tail = res_lo_o;
+        end else if (s7_tail_q == '0) begin
+          tail = '0;
+        end else begin
+          // The bit under the mantissa is always zero, because the tail is below 2^24.
+          tail = xf_round_pack(
+            s7_tail_sign_q,
+            s7_tail_exp_q - krl_fp_exp_t'(tail_zeros),
+            tail_norm[TailW-1-:XfMantW],
+            tail_norm[0],
+            1'b0
+          );
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        res_tail_o <= tail;
+      end
+    end else begin : g_no_tail
+      assign res_tail_o = '0;
+    end
   end else begin : g_no_low
-    assign res_lo_o = '0;
+    assign res_lo_o   = '0;
+    assign res_tail_o = '0;
+  end
+
+  if (HasTail && !HasLow) begin : g_bad_tail
+    $error("krl_fp_sop_sum: a tail needs the low part");
   end
 
 `ifndef SYNTHESIS

@@ -222,12 +222,13 @@ module krl_lod_gate
       .NumTerms(2),
       .Latency (SopLatency)
   ) u_width (
-      .clk_i   (clk_i),
-      .a_i     ({xf_from_flushed(s1_query_q.gamma), xf_from_flushed(s1_query_q.w)}),
-      .b_i     ({xf_from_flushed(s1_query_q.t), XfOne}),
-      .neg_i   ('0),
-      .res_o   (width_xf),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       ({xf_from_flushed(s1_query_q.gamma), xf_from_flushed(s1_query_q.w)}),
+      .b_i       ({xf_from_flushed(s1_query_q.t), XfOne}),
+      .neg_i     ('0),
+      .res_o     (width_xf),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   assign width = xf_to_fp32(width_xf);

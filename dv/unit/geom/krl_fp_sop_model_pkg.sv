@@ -31,6 +31,7 @@ package krl_fp_sop_model_pkg;
     int cancelled_tiers;
     xf_bits_t res;
     xf_bits_t res_lo;
+    xf_bits_t res_tail;
   } sop_model_t;
 
   function automatic int exp_of(xf_bits_t x);
@@ -128,6 +129,37 @@ package krl_fp_sop_model_pkg;
     return low.value;
   endfunction
 
+  // A magnitude rounded to nearest even at the given number of significant bits, unflushed
+  function automatic exact_t round_bits(exact_t magnitude, int bits);
+    /* verilator no_inline_task */
+    int length;
+    exact_t mant, rest;
+    bit guard;
+    length = bit_length(magnitude);
+    if (length <= bits) return magnitude;
+    mant  = magnitude >> (length - bits);
+    guard = magnitude[length-bits-1];
+    rest  = magnitude & ((exact_t'(1) << (length - bits - 1)) - 1);
+    if (guard && (rest != 0 || mant[0])) mant += 1;
+    return mant << (length - bits);
+  endfunction
+
+  // Tail of a result: the residual rounded to 48 bits, less the low part before any flush. A
+  // zero or infinite result passes its low part.
+  function automatic xf_bits_t tail_part(xf_bits_t res, xf_bits_t res_lo, rounded_t rounded,
+                                         exact_t exact);
+    /* verilator no_inline_task */
+    exact_t residual, low, wide, tail;
+    if (fp_is_zero(res) || fp_is_inf(res)) return res_lo;
+    residual = exact - (res[XfW-1] ? -rounded.magnitude : rounded.magnitude);
+    if (residual == 0) return '0;
+    low  = round_bits(magnitude_of(residual), MantW);
+    wide = round_bits(magnitude_of(residual), 2 * MantW);
+    tail = wide - low;
+    if (tail == 0) return '0;
+    return round_units((residual < 0) ^ (tail < 0), magnitude_of(tail)).value;
+  endfunction
+
   // Tiers of products, for the statistics only. Taken from the largest exponent sum down, a
   // product starts a new tier when its top place lies below every place of the products ahead
   // of it. A cancelled tier is one whose exact sum is zero, counted above the first tier that
@@ -182,7 +214,7 @@ package krl_fp_sop_model_pkg;
   // Model of the operator: the exact sum rounded once to nearest even, flushed below 2^-1022 to
   // a zero of its sign and saturated at 2^1024, with an exact zero as +0. The low part is the
   // exact residual rounded once, a zero or flushed result's own zero, and +0 for an infinite
-  // result.
+  // result. The tail is that of tail_part.
   function automatic sop_model_t sop_model(xf_bits_t a[], xf_bits_t b[], bit neg[]);
     /* verilator no_inline_task */
     sop_model_t m;
@@ -199,11 +231,13 @@ package krl_fp_sop_model_pkg;
     if (m.exact == 0) begin
       m.res = '0;
       m.res_lo = '0;
+      m.res_tail = '0;
       return m;
     end
     rounded = round_units(m.exact < 0, magnitude_of(m.exact));
     m.res = rounded.value;
     m.res_lo = low_part(m.res, rounded, m.exact);
+    m.res_tail = tail_part(m.res, m.res_lo, rounded, m.exact);
     return m;
   endfunction
 

@@ -2,14 +2,58 @@
 module tb_krl_fp_sop;
   import krl_fp_sop_model_pkg::*;
 
-  localparam int unsigned NumSets = 16;
+  localparam int unsigned NumSets = 20;
   localparam int unsigned SopLat = 6;
   localparam longint unsigned NumCycles = 40000;
-  // Sets 0 to 9 are the ones that the design instantiates, and 10 to 15 other sizes.
-  localparam int unsigned SetTerms[16] = '{2, 3, 4, 3, 5, 8, 9, 9, 6, 6, 1, 11, 7, 10, 8, 2};
-  localparam int SetWin[16] = '{56, 64, 96, 96, 96, 96, 48, 96, 96, 96, 48, 48, 50, 88, 96, 96};
-  localparam bit SetPowerOfTwo[16] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
-  localparam bit SetHasLow[16] = '{0, 0, 1, 0, 0, 0, 0, 1, 1, 0, 1, 1, 1, 1, 1, 1};
+  // Sets 0, 1, 3 to 7, 9 and 16 to 18 are the ones that the design instantiates, and the
+  // others other sizes.
+  localparam int unsigned SetTerms[20] = '{
+      2,
+      3,
+      4,
+      3,
+      5,
+      8,
+      9,
+      9,
+      6,
+      6,
+      1,
+      11,
+      7,
+      10,
+      8,
+      2,
+      4,
+      6,
+      12,
+      5
+  };
+  localparam int SetWin[20] = '{
+      56,
+      64,
+      96,
+      96,
+      96,
+      96,
+      48,
+      96,
+      96,
+      96,
+      48,
+      48,
+      50,
+      88,
+      96,
+      96,
+      72,
+      72,
+      96,
+      120
+  };
+  localparam bit SetPowerOfTwo[20] = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
+  localparam bit SetHasLow[20] = '{0, 0, 1, 0, 0, 0, 0, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1};
+  localparam bit SetHasTail[20] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 1};
 
   // Two equal edges of a huge triangle whose third vertex is tiny, as FP32 words
   localparam logic [2:0][31:0] NearVertex = {32'hb548f5c3, 32'hb5f70a3d, 32'h358e147b};
@@ -664,11 +708,12 @@ module tb_krl_fp_sop;
         i++;
       end
       case ($urandom_range(
-          0, 3
+          0, 4
       ))
         0: top -= $urandom_range(40, 100);
         1: top -= $urandom_range(70, 85);
         2: top -= $urandom_range(100, 400);
+        3: top -= $urandom_range(95, 110);
         default: top -= $urandom_range(0, 1200);
       endcase
     end
@@ -917,6 +962,81 @@ module tb_krl_fp_sop;
     return exact_rne(x - value_of(res));
   endfunction
 
+  // Tail by rounding written apart from the model: the residual rounded to 48 bits, less the low
+  // part at 24 bits, both before any flush
+  function automatic exact_t exact_round(exact_t magnitude, int bits);
+    /* verilator no_inline_task */
+    exact_t mant, rest, half;
+    int length;
+    length = bit_length(magnitude);
+    if (length <= bits) return magnitude;
+    mant = magnitude >>> (length - bits);
+    rest = magnitude - (mant <<< (length - bits));
+    half = exact_t'(1) <<< (length - bits - 1);
+    if (rest > half || (rest == half && mant[0])) mant += 1;
+    return mant <<< (length - bits);
+  endfunction
+
+  function automatic exact_t exact_tail_value(exact_t x, xf_bits_t res);
+    /* verilator no_inline_task */
+    exact_t residual, magnitude, wide, low;
+    residual = x - value_of(res);
+    magnitude = residual < 0 ? -residual : residual;
+    wide = exact_round(magnitude, 48);
+    low = exact_round(magnitude, 24);
+    return residual < 0 ? low - wide : wide - low;
+  endfunction
+
+  int tails_checked = 0, tails_nonzero = 0, tails_negative = 0;
+
+  // The tail must be exact, and the three parts must hold the sum to 2^-72 of itself.
+  task automatic check_tail(int set, vector_t v, xf_bits_t low, xf_bits_t got);
+    sop_model_t m;
+    exact_t tail, error, magnitude;
+    m = v.model;
+    if (!SetHasTail[set]) begin
+      if (got !== '0) fail($sformatf("set %0d: tail %h without HasTail", set, got));
+      return;
+    end
+    tails_checked++;
+    if (exp_of(m.res) == 0 || exp_of(m.res) == ExpTop) begin
+      if (got !== low) fail($sformatf("set %0d: tail %h of a zero or infinite sum", set, got));
+      return;
+    end
+    tail = exact_tail_value(m.exact, m.res);
+    if (tail != 0) tails_nonzero++;
+    if (got[XfW-1] != low[XfW-1] && exp_of(got) != 0) tails_negative++;
+    if (got !== m.res_tail || got !== exact_rne(tail)) begin
+      fail($sformatf(
+           "set %0d kind %0d tail: got %h, expected %h (res %h low %h) neg %p a%s b%s",
+           set,
+           v.kind,
+           got,
+           exact_rne(
+               tail
+           ),
+           m.res,
+           low,
+           v.neg,
+           hex_list(
+               v.a
+           ),
+           hex_list(
+               v.b
+           )
+           ));
+      return;
+    end
+    if (exp_of(low) != 0 && exp_of(got) != 0) begin
+      error = m.exact - value_of(m.res) - value_of(low) - value_of(got);
+      magnitude = m.exact < 0 ? -m.exact : m.exact;
+      if (error < 0) error = -error;
+      if ((error <<< 72) > magnitude) begin
+        fail($sformatf("set %0d kind %0d: three parts off by more than 2^-72", set, v.kind));
+      end
+    end
+  endtask
+
   task automatic check_res(int set, vector_t v, xf_bits_t got);
     sop_model_t m;
     m = v.model;
@@ -986,27 +1106,37 @@ module tb_krl_fp_sop;
     // b starts at 1.0, because the operator checks it for a power of two from the first clock
     logic [Terms-1:0][XfW-1:0] a, b = {Terms{One}};
     logic [Terms-1:0] neg;
-    xf_bits_t res, res_lo;
-    vector_t pending[$], low_pending[$];
+    xf_bits_t res, res_lo, res_tail;
+    xf_bits_t low_seen[$];
+    vector_t pending[$], low_pending[$], tail_pending[$];
     int directed_index = 0;
 
     krl_fp_sop #(
         .NumTerms   (Terms),
         .Latency    (SopLat),
         .PowerOfTwoB(SetPowerOfTwo[s]),
-        .HasLow     (SetHasLow[s])
+        .HasLow     (SetHasLow[s]),
+        .HasTail    (SetHasTail[s])
     ) u_sop (
-        .clk_i   (clk),
-        .a_i     (a),
-        .b_i     (b),
-        .neg_i   (neg),
-        .res_o   (res),
-        .res_lo_o(res_lo)
+        .clk_i     (clk),
+        .a_i       (a),
+        .b_i       (b),
+        .neg_i     (neg),
+        .res_o     (res),
+        .res_lo_o  (res_lo),
+        .res_tail_o(res_tail)
     );
 
     always @(posedge clk) begin
       vector_t v;
-      if (low_pending.size() > 0) check_low(s, low_pending.pop_front(), res_lo);
+      if (tail_pending.size() > 0)
+        check_tail(s, tail_pending.pop_front(), low_seen.pop_front(), res_tail);
+      if (low_pending.size() > 0) begin
+        v = low_pending.pop_front();
+        check_low(s, v, res_lo);
+        tail_pending.push_back(v);
+        low_seen.push_back(res_lo);
+      end
       if (pending.size() > SopLat) begin
         v = pending.pop_front();
         check_res(s, v, res);
@@ -1042,7 +1172,8 @@ module tb_krl_fp_sop;
     for (int s = 0; s < NumSets; s++) begin
       $write("set %2d (%2d terms%s%s): %0d checked (%0d directed), exact zeros %0d, ", s,
              SetTerms[s], SetPowerOfTwo[s] ? ", b powers of two" : "",
-             SetHasLow[s] ? ", low part" : "", checked[s], directed[s], exact_zeros[s]);
+             SetHasLow[s] ? (SetHasTail[s] ? ", low part and tail" : ", low part") : "",
+             checked[s], directed[s], exact_zeros[s]);
       $display("cancelled tiers above the result 0/1/2/3+ %0d/%0d/%0d/%0d", cancelled[s][0],
                cancelled[s][1], cancelled[s][2], cancelled[s][3]);
       if ((SetTerms[s] >= 3 && cancelled[s][1] + cancelled[s][2] + cancelled[s][3] == 0)
@@ -1055,6 +1186,9 @@ module tb_krl_fp_sop;
              top_results, EndBinades, bottom_results);
     $display("  %0d saturated, %0d flushed, largest product above 2^1023", saturated, flushed);
     $display("  in %0d sums and below 2^-1021 in %0d", huge_products, tiny_products);
+    $display("tails: %0d checked, %0d not zero, %0d against the sign of the low part",
+             tails_checked, tails_nonzero, tails_negative);
+    if (tails_nonzero == 0 || tails_negative == 0) fail("tails not exercised");
     if (top_results == 0 || bottom_results == 0 || saturated == 0 || flushed == 0 ||
         huge_products == 0 || tiny_products == 0) begin
       fail("an end of the exponent range was not reached");
