@@ -325,7 +325,7 @@ them from there.
      - 21
      - 15
    * - Axis
-     - The three vertex weights as high and low parts
+     - The three vertex weights as high and low parts and tails
      - 16
      - 2, or 10 with the curvature term
 
@@ -425,8 +425,8 @@ to a signed zero. The status rules still compare cc and \|A_uv\| with
 
 Both phases are built from two exact operators. ``krl_fp_two_diff`` returns
 a − b of two FP32 values as a rounded xf high part and an exact xf low part.
-``krl_fp_sop`` sums a parameter number of signed xf products (2 to 9 in this
-design, in ten parameter sets) and rounds the exact sum once to nearest even,
+``krl_fp_sop`` sums a parameter number of signed xf products (2 to 12 in this
+design, in eleven parameter sets) and rounds the exact sum once to nearest even,
 six cycles after its operands, however far apart the products lie and however
 many of them cancel. It holds no logic of its own and wires one
 ``krl_fp_sop_term`` per product into one ``krl_fp_sop_sum``:
@@ -439,8 +439,10 @@ many of them cancel. It holds no logic of its own and wires one
   products into the exact 48-bit product, places every product in one
   accumulator, compresses them in carry-save form, adds, normalizes and rounds.
   With ``HasLow`` set it adds a stage 7, which rounds what the first rounding
-  left out and returns it as ``res_lo_o`` one cycle after ``res_o``. Without it
-  ``res_lo_o`` is zero and no logic is built for it.
+  left out and returns it as ``res_lo_o`` one cycle after ``res_o``. With
+  ``HasTail`` set as well, stage 8 returns ``res_tail_o`` one cycle later, so
+  that the three words hold the sum to 2^-72 of itself. Outputs that a set
+  does not have are zero and no logic is built for them.
 
 The outputs follow from the exact sum E:
 
@@ -451,28 +453,37 @@ The outputs follow from the exact sum E:
    * - Case
      - ``res_o``
      - ``res_lo_o``
+     - ``res_tail_o``
    * - E = 0
+     - +0
      - +0
      - +0
    * - E rounds to a magnitude from 2^-1022 to below 2^1024
      - E rounded once to nearest even
-     - E − ``res_o`` rounded once to nearest even, +0 when it is zero
+     - R = E − ``res_o`` rounded once to nearest even, +0 when it is zero
+     - R rounded once to 48 bits, less ``res_lo_o``, +0 when it is zero
    * - E rounds below 2^-1022
      - a zero of the sign of E
+     - the same zero
      - the same zero
    * - E rounds to 2^1024 or more
      - an infinity of the sign of E
      - +0
+     - +0
 
-A residual below 2^-1022 is flushed to a zero of its own sign. None of the
-last three cases happens for a screened hit.
+The tail always fits 24 bits, because R rounded to 48 bits and ``res_lo_o``
+differ by at most half an ulp of ``res_lo_o``. It has the sign of R, or the
+opposite one when ``res_lo_o`` was rounded up. A residual or tail below
+2^-1022 is flushed to a zero of its own sign, and the tail is taken from the
+low word before that flush. None of the last three cases happens for a
+screened hit.
 
 The accumulator keeps every product at its true distance from the products
 around it, with one exception. Taken in order of exponent sum, a product
 whose top bit lies more than 48 + G places below the top bit of the product
 just ahead of it leaves an empty span of more than G bits, and we close that
 span up to exactly G bits, with G = c + 26 and c = ⌈log2(n + 1)⌉ for n
-products. The products above a closed span still add up exactly, and so do
+products, or G = c + 50 with ``HasTail``. The products above a closed span still add up exactly, and so do
 those below it, and in the accumulator as in the exact sum everything below
 stays under 2^-26 of the last place of the group just above. That is enough
 for both to round alike. Take the highest group between closed spans whose
@@ -482,7 +493,11 @@ rounding, except at an exact midpoint, where the sign of everything below
 breaks the tie. Either way the result depends only on T and on that sign,
 and closing the spans changes neither. The residual is T minus the result
 plus everything below, so the same holds for ``res_lo_o``, one group further
-down when T is exact.
+down when T is exact. The tail reads 48 bits and a guard bit under the leading
+bit of the residual, and with G = c + 50 no closed span lies among them. Where
+the residual borrows from a group below a closed span, the borrow fills at
+least 50 bits with ones in the accumulator as in the exact sum, so the tail
+rounds alike there too.
 
 Only the exponent sees the closed spans. Each product carries its place in the
 accumulator and its excess, the number of bits closed above it. A leading bit
@@ -491,8 +506,8 @@ c places below it or anywhere above it, because a group's sum can reach c
 places above its first product and never reaches the span above it.
 
 The accumulator has (n − 1)·(48 + G) + 48 bits for the products and c + 1
-bits above them for growth and sign, from 129 bits for two products to 677
-bits for nine. Stage 1 forms the difference of every pair of exponent sums,
+bits above them for growth and sign, from 129 bits for two products to 911
+bits for twelve (557 bits for six with ``HasTail``). Stage 1 forms the difference of every pair of exponent sums,
 which gives both the order and each product's distance from the one just
 ahead of it, cut to 48 + G. Stage 2 adds these gaps into places and
 excesses. Stage 3 shifts each product to its place, takes the one's
@@ -502,7 +517,11 @@ the two rows and takes the magnitude. Stage 5 counts the leading zeros in
 chunks, picks the excess and takes 24 bits, a guard bit and a sticky bit, and
 stage 6 rounds and packs. The residual is the part of the magnitude below the
 24 bits, negated when ``res_o`` was rounded up, and it is exact, so stage 7
-rounds it once with the excess taken at its own leading bit.
+rounds it once with the excess taken at its own leading bit. With ``HasTail``
+stage 7 also rounds the residual at its 48th bit and keeps the 25-bit
+difference from ``res_lo_o``, and stage 8 normalizes and packs it. We give the
+tail a stage of its own because a leading-zero count and a second shift after
+the rounding would not fit in stage 7.
 
 For example, the triangle (−2^127, −2^127, 0), (3, 2, 0), (2, 1, 0) has the
 exact edges e1 = (2^127 + 3, 2^127 + 2, 0) and e2 = (2^127 + 2, 2^127 + 1, 0),
@@ -572,10 +591,14 @@ triple products need both factors carried as high and low xf pairs, because a
 thin world triangle with an ordinary UV map magnifies any error across the
 triangle by one over the sine of its angle. So the side vectors s_k = d × g_k
 and c = p0 × p1 + p1 × p2 + p2 × p0 are each formed from the positions as one
-sum of products with its low part, and each weight is the sum of the products
-of their high and low parts, rounded once and kept with its low part. A nearly
-singular UV map magnifies the error of the weights themselves, which is why the
-low part is kept. For example, a map with u0 near −5·10^7 and the other
+sum of products held as three words (high, low and tail). Each weight is then
+kept as three words of its own: the first-order products of those words,
+summed exactly and rounded to a high and low pair, and the second-order
+products, summed and rounded once as the tail. A nearly singular UV map
+magnifies the error of the weights themselves, which is why the low part is
+kept, and where d projected runs along an edge the weight of the opposite
+vertex cancels far below its terms, which is why the second-order products are
+kept. For example, a map with u0 near −5·10^7 and the other
 coordinates near 10^-4 would turn the axis by 0.09 if the weights were rounded
 to 24 bits alone.
 
@@ -589,17 +612,23 @@ the image. Formed from g0 = p1 − p2, w0 keeps its full accuracy.
 The side vectors s1 and s2 share three operators on alternate cycles, s0 has a
 fourth operator for x and y and the free odd slot of the cz operator for z, and
 w0 has a weight sum of its own beside the one for w1 and w2. Everything starts
-as the hit arrives, and the weights are written in position cycle 16. The λ
-path keeps its own c from the exact edges. All six parts go into the axis table
-unscaled. Only the ratio of the weights matters, but a common scale that puts
+as the hit arrives. The high words of s and c are there in position cycles 6
+and 7, the low words a cycle later and the tails a cycle after that. The
+first-order sums of w1 and w2 start in cycles 8 and 9 and that of w0 in 9. The
+second-order sums start in cycle 9 for w2 and w0 and in 10 for w1, which takes
+s1 and c from a second set of registers because the first already holds the
+next hit's. Both kinds end by cycle 16, when the weights are written. The λ
+path keeps its own c from the exact edges. All nine parts go into the axis
+table unscaled. Only the ratio of the weights matters, but a common scale that puts
 the largest in [1, 2) would push the image terms of a smaller one below the xf
 range when the two are far apart (weights of 2^392 and 2^-596 give terms near
 2^-1137).
 
 The attribute phase forms each image component from the UV differences to one
 vertex, the pivot j, as (u_a − u_j)·w_a + (u_b − u_j)·w_b, where a and b are the
-other two vertices. This is eight products of the record's UV values and both
-parts of the weights, summed with one rounding, so no difference is rounded.
+other two vertices. This is twelve products of the record's UV values and the
+three parts of the weights, summed with one rounding, so no difference is
+rounded.
 Because the weights sum to zero, every pivot gives the same exact image. We
 choose, for u and v apart, the vertex whose coordinate has the smallest FP32
 exponent, as explained below. The two components are aligned to a 16-bit fixed
@@ -611,42 +640,72 @@ Accuracy of the major axis
 The interface holds each component of the axis to 2^-10 of the exact direction
 wherever \|d projected\| ≥ 2^-10·\|d\| and a float64 evaluation of its formula
 is within 2^-12. Here we bound what the block loses. The bounds assume that
-``krl_fp_sop`` rounds the exact sum of its products once.
+``krl_fp_sop`` rounds the exact sum of its products once and that its three
+words hold a sum to 2^-72 of itself.
 
-* Each component of s_k and of c is an exact sum rounded to a high and low pair,
-  so it is within 2^-48 of its own value.
-* A weight sum drops only the product of the two low parts and rounds once more
-  to a pair, so the weight is within about 2^-46·\|s_k\|·\|c\| of w_k. In the
-  geometry testbench (``make unit``) the worst weight comes within 0.21 of
-  2^-44·\|s_k\|·\|c\|.
+Our target for each weight is an error of at most about
+2^-47·\|w_k\| + 2^-70·T_k, where T_k = Σ_i \|s_k,i\|·\|c_i\| is the size of
+its terms. A float64 evaluation rounds the same terms at about 2^-53·T_k, so
+where d projected runs along an edge and the weight of the opposite vertex
+cancels far below its terms, our weight stays far more accurate than the
+float64 one. For example, the weight of vertex 1 of the triangle (0.580, −0.261,
+−0.509), (−0.890, 0.448, −0.390), (0.253, −0.550, 0.567) with
+d = (0.248, 0.775, 1.36) is about 2^-45.6 of its terms. With 48 bits of s and c
+the axis came out as (0.6459, −0.7634) for the exact (0.651044, −0.759040).
+
+We meet the target as follows, writing h, l and t for the high, low and tail
+words.
+
+* Each component of s_k and of c is held as three words that are within
+  2^-72 of it. The low word is at most about 2^-24 of it and the tail 2^-48.
+* The first-order sum W1 = Σ_i (s_h·c_h + s_h·c_l + s_l·c_h) is exact and
+  rounded to a high and low pair, which is within 2^-48·\|W1\|.
+* The second-order sum W2 = Σ_i (s_h·c_t + s_l·c_l + s_t·c_h) is at most
+  3·2^-48·T_k and is rounded once, within 0.75·2^-70·T_k.
+* The products left out (s_l·c_t, s_t·c_l and s_t·c_t) and the error of the
+  three words of s_k and c add at most 2^-70·T_k.
+
+So each weight is within 2^-48·\|w_k\| + 1.75·2^-70·T_k of its exact value.
+In the geometry testbench (``make unit``) the worst weight comes within
+0.25 of 2^-47·\|w_k\| + 2^-69·T_k.
+
 * The image sum is exact and rounded once, so with pivot j its error is at most
-  2^-24·\|a\| + 2^-46·\|c\|·Σ_(k≠j) \|uv_k − uv_j\|·\|s_k\|.
+  2^-24·\|a\| + Σ_(k≠j) \|uv_k − uv_j\|·ε_k, where ε_k is the error of
+  weight k above.
 * The fixed-point steps add less than 2^-13 to each component. The alignment
   truncates below 2^-15 of the larger component, the rsqrt mantissa is good to
   about 2^-20 and the rounding to s1.14 adds 2^-15.
 
 An error e of the image moves each component of the unit vector by at most
 2·\|e\|/\|a\|. So the axis is within 2^-10 of the exact direction wherever
+both
 
-   \|a\| ≥ 2^-33·\|c\|·Σ_(k≠j) \|uv_k − uv_j\|·\|d × g_k\|,
+   \|a\| ≥ 2^-35·Σ_(k≠j) \|uv_k − uv_j\|·\|w_k\| and
+   \|a\| ≥ 2^-56·\|c\|·Σ_(k≠j) \|uv_k − uv_j\|·\|d × g_k\|
 
-that is, wherever the image cancels to no less than 2^-33 of the bound on its
-terms. Two choices keep the right-hand side small. Each weight is bounded by its
-own edge, so a vertex far from the other two only enters through the weights of
-its two long edges, with the UV differences between the near vertices. And the
-pivot has the smallest exponent, so \|uv_k − uv_j\| < 3·\|uv_k\| and the
-bound is at most three times that of the plain sum u0·w0 + u1·w1 + u2·w2, while
-a UV offset common to the three vertices cancels in the differences and adds
-nothing. In the plain sum the error would grow with the offset.
+hold. The first asks that the image not cancel below 2^-35 of its weighted
+parts, and the second that it not cancel below 2^-56 of the bound on its
+terms. Two choices keep the right-hand sides small. Each weight is bounded by
+its own edge, so a vertex far from the other two only enters through the
+weights of its two long edges, with the UV differences between the near
+vertices. And the pivot has the smallest exponent, so
+\|uv_k − uv_j\| < 3·\|uv_k\| and the bounds are at most three times those of
+the plain sum u0·w0 + u1·w1 + u2·w2, while a UV offset common to the three
+vertices cancels in the differences and adds nothing. In the plain sum the
+error would grow with the offset.
 
 A float64 evaluation of the interface's formula rounds the Gram products and the
 differences du_k to 53 bits. Its terms are larger than \|s_k\|·\|c\| by one
 over the sine of the triangle's angle, so it meets 2^-12 through accuracy only
 where the image stays above about 2^-39 of terms that are at least as large as
-ours. Where that sine is below 2^-6, or the UV values carry a common offset,
-this lies inside the bound above. For wider triangles a band of up to 2^6 in
-cancellation remains, in which float64 can be accurate while the bound does not
-promise 2^-10, because our weights keep 48 bits to its 53.
+ours, far inside the second condition. A weight that cancels therefore no
+longer limits the axis where float64 meets the bound. Float64 also rounds each
+weight and each difference to 53 bits, so it needs the image to stay above
+about 2^-40 of its weighted parts. Against our 2^-35 in the first condition a
+band of up to 2^5 remains, where the image itself cancels, as for a UV map that
+is nearly singular along d projected. There float64 can be accurate while the
+bound does not promise 2^-10, because the first-order pair keeps 48 bits of
+each weight to float64's 53.
 
 Float64 can also meet 2^-12 by chance, when its own error falls along the
 larger component of the image. The far-vertex example above is such a hit.
@@ -709,7 +768,7 @@ of its features. The base group is 151 bits wide. It holds w_hit as the FP32
 direction gives dd in [1, 12), so its log is stored as s2.20 and sign-extended
 where the cone update reads it. The q/dir group holds q1 and q2 in xf and the
 direction in FP32 (306 bits), and the F group holds F in xf (35 bits). The
-axis group holds the high and low parts of the three vertex weights in xf, 210
+axis group holds the three parts of the three vertex weights in xf, 315
 bits. The reorder-buffer row is 82 bits, plus 46 bits of minor level and major
 axis in builds with the anisotropic footprint. ``krl_pkg`` packs the result
 groups of a build into that row and unpacks them, leaving the missing fields
@@ -725,9 +784,9 @@ follows the width.
      - Minimal build
      - Form
    * - Cone tables
-     - 128 x 151, 128 x 306, 128 x 35 and 128 x 210
+     - 128 x 151, 128 x 306, 128 x 35 and 128 x 315
      - 128 x 151
-     - 3, 5, 1 and 4 register-file macros (3 in the minimal build)
+     - 3, 5, 1 and 5 register-file macros (3 in the minimal build)
    * - Dispatch info (secondary flag, status and γ)
      - 128 x 37
      - 128 x 37

@@ -784,8 +784,9 @@ Unit testbenches
        q1, q2 and the direction must match a double-double value bit for bit,
        and F must be within 2^-16 of it. Each of the three vertex weights
        (d × g_k)·c, with g_k the edge opposite vertex k, must be within
-       2^-44·\|d × g_k\|·\|c\| of its double-double value as a high and
-       low pair, and weights that are all zero must come out as zeros.
+       2^-47·\|w_k\| + 2^-69·Σ_i \|(d × g_k)_i·c_i\| of its exact value
+       w_k, formed on integers of 1,280 bits, as the sum of its three parts,
+       and weights that are all zero must come out as zeros.
        Directed hits whose intermediates leave the FP32 range (2·w_hit/D near
        2^-143 and 2^142, c·c near 2^172, coordinates from 2^-110 to 2^80,
        w_hit = 2^200, an edge low part of 2^-149 and a curvature term that
@@ -805,21 +806,35 @@ Unit testbenches
        directed hit. Its double-double axis is checked first against
        (0.000158, 1.0), and the hit fails unless it has status OK, a
        projection of at least 2^-10·\|d\| and a float64 evaluation within
-       2^-12, so that its axis is always checked. Apart from the directed
+       2^-12, so that its axis is always checked. Edge-direction triangles
+       have d projected along one edge, so that the weight of the opposite
+       vertex is 2^-36 to 2^-44 of its terms. They are built on integers, with
+       q0 and d below 2^23 and q2 a multiple of 4 below 2^25, so that s and c
+       need more than 48 bits, and the third vertex from a convergent of the
+       ratio of two components of d·\|e2\|² − e2·(d·e2). The far vertex has
+       UV values of about 2^9 to 2^14, and the other two differ by a step that
+       makes both terms of the image comparable. The testbench reports the
+       checked and failed hits by the cancellation of the weight. The triangle
+       of *Krump-LOD design* (section Accuracy of the major axis) is sent as
+       a directed hit, checked first against (0.651044, −0.759040) and held to
+       the same conditions as the far-vertex example. Apart from the directed
        range hits, λ is not checked there, and λ_minor only against λ (at
        most 4 levels below it).
 
-       A third testbench (``tb_krl_fp_sop``) runs sixteen parameter sets of
-       ``krl_fp_sop``, the ten that the design instantiates and six other
-       sizes, from 1 to 11 terms. On every vector ``res_o`` must equal, bit
+       A third testbench (``tb_krl_fp_sop``) runs twenty parameter sets of
+       ``krl_fp_sop``, the eleven that the design instantiates and nine other
+       sizes, from 1 to 12 terms. On every vector ``res_o`` must equal, bit
        for bit, the exact sum of the products rounded once to nearest even,
-       and ``res_lo_o`` the exact residual rounded once, or zero in a set
-       without the low part. The exact sum is an integer of 4,160 bits, and
+       ``res_lo_o`` the exact residual rounded once, and ``res_tail_o`` the
+       residual rounded once to 48 bits less ``res_lo_o``, each zero in a set
+       without it. The three words must hold the sum to 2^-72 of itself, and
+       tails of both signs against the low word must occur. The exact sum is an integer of 4,160 bits, and
        the rounding is checked both by the model and by a nearest-even
        rounding written apart from it. Besides random operands over the whole
        xf range (exact zeros, overflow, flush, carries into the next binade
        and sums near both ends), random vectors stack tiers of products far
-       apart or near the distance at which the operator closes an empty span.
+       apart or near the distances at which the operator closes an empty span,
+       with and without the tail.
        A tier is an exact pair, a product with both xf parts of its negation,
        a pair one ulp apart, a product with only the high part of its
        negation, or a single product. Every set of 3, 5 and 7 or more terms

@@ -183,12 +183,13 @@ module krl_geom_attr
       .NumTerms(CrossTerms),
       .Latency (SopLat)
   ) u_cross (
-      .clk_i   (clk_i),
-      .a_i     (auv_terms.a),
-      .b_i     (auv_terms.b),
-      .neg_i   (auv_terms.neg),
-      .res_o   (auv),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (auv_terms.a),
+      .b_i       (auv_terms.b),
+      .neg_i     (auv_terms.neg),
+      .res_o     (auv),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   // W * H, exact, then rounded to xf
@@ -302,17 +303,18 @@ module krl_geom_attr
         .WeightCycle(WeightCycle),
         .Latency    (EndCycle)
     ) u_major_axis (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .phase_i    (phase_i),
-        .in_valid_i (in_valid_i),
-        .uv_i       (uv),
-        .weight_i   (aniso_i.weight),
-        .weight_lo_i(aniso_i.weight_lo),
-        .sfu_req_o  (axis_req),
-        .sfu_rsp_i  (sfu_rsp_i[LaneAxis]),
-        .axis_u_o   (axis_u),
-        .axis_v_o   (axis_v)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .phase_i      (phase_i),
+        .in_valid_i   (in_valid_i),
+        .uv_i         (uv),
+        .weight_i     (aniso_i.weight),
+        .weight_lo_i  (aniso_i.weight_lo),
+        .weight_tail_i(aniso_i.weight_tail),
+        .sfu_req_o    (axis_req),
+        .sfu_rsp_i    (sfu_rsp_i[LaneAxis]),
+        .axis_u_o     (axis_u),
+        .axis_v_o     (axis_v)
     );
   end else begin : g_no_aniso
     assign axis_req = '0;

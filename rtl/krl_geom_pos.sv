@@ -84,7 +84,7 @@ module krl_geom_pos
   localparam int unsigned FWriteCycle = FCycle + MulLat;
 
   // Anisotropy: the side vectors d x g of the three edges and c from the positions with their
-  // low parts, then the vertex weights (d x g).c
+  // low parts and tails, then the vertex weights (d x g).c
   localparam int unsigned SideCycle = 0;
   localparam int unsigned WeightCycle = SideCycle + SopLat + 2;
   localparam int unsigned HoldCycle = WeightCycle + SopLat + 1;
@@ -195,24 +195,26 @@ module krl_geom_pos
       .NumTerms(CrossTerms),
       .Latency (SopLat)
   ) u_cross_xy (
-      .clk_i   (clk_i),
-      .a_i     (cross_xy.a),
-      .b_i     (cross_xy.b),
-      .neg_i   (cross_xy.neg),
-      .res_o   (cross_xy_res),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (cross_xy.a),
+      .b_i       (cross_xy.b),
+      .neg_i     (cross_xy.neg),
+      .res_o     (cross_xy_res),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   krl_fp_sop #(
       .NumTerms(CrossTerms),
       .Latency (SopLat)
   ) u_cross_zw (
-      .clk_i   (clk_i),
-      .a_i     (cross_zw.a),
-      .b_i     (cross_zw.b),
-      .neg_i   (cross_zw.neg),
-      .res_o   (cross_zw_res),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (cross_zw.a),
+      .b_i       (cross_zw.b),
+      .neg_i     (cross_zw.neg),
+      .res_o     (cross_zw_res),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   // Cross-product hold and w_hit line
@@ -254,24 +256,26 @@ module krl_geom_pos
       .NumTerms(DotTerms),
       .Latency (SopLat)
   ) u_dot_cd (
-      .clk_i   (clk_i),
-      .a_i     (dot_cd_a),
-      .b_i     (dot_cd_b),
-      .neg_i   ('0),
-      .res_o   (dot_cd_res),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (dot_cd_a),
+      .b_i       (dot_cd_b),
+      .neg_i     ('0),
+      .res_o     (dot_cd_res),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   krl_fp_sop #(
       .NumTerms(DotTerms),
       .Latency (SopLat)
   ) u_dot_dd (
-      .clk_i   (clk_i),
-      .a_i     (dot_dd_a),
-      .b_i     (dot_dd_a),
-      .neg_i   ('0),
-      .res_o   (dot_dd_res),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (dot_dd_a),
+      .b_i       (dot_dd_a),
+      .neg_i     ('0),
+      .res_o     (dot_dd_res),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   // Logarithms: d.d and c.d on even cycles, w_hit and c.c on odd cycles
@@ -349,12 +353,13 @@ module krl_geom_pos
           .Latency    (SopLat),
           .PowerOfTwoB(1'b1)
       ) u_q (
-          .clk_i   (clk_i),
-          .a_i     (q_a),
-          .b_i     ({XfTwo, XfOne, XfOne}),
-          .neg_i   (3'b011),
-          .res_o   (q_res[k]),
-          .res_lo_o()
+          .clk_i     (clk_i),
+          .a_i       (q_a),
+          .b_i       ({XfTwo, XfOne, XfOne}),
+          .neg_i     (3'b011),
+          .res_o     (q_res[k]),
+          .res_lo_o  (),
+          .res_tail_o()
       );
     end
 
@@ -396,12 +401,13 @@ module krl_geom_pos
         .NumTerms(GramTerms),
         .Latency (SopLat)
     ) u_half_d (
-        .clk_i   (clk_i),
-        .a_i     (gram_a),
-        .b_i     (gram_b),
-        .neg_i   (9'b000_000_111),
-        .res_o   (half_d),
-        .res_lo_o()
+        .clk_i     (clk_i),
+        .a_i       (gram_a),
+        .b_i       (gram_b),
+        .neg_i     (9'b000_000_111),
+        .res_o     (half_d),
+        .res_lo_o  (),
+        .res_tail_o()
     );
 
     // Reciprocal back to xf. A zero D gives zero, so the curvature term vanishes. D / 2 lies
@@ -463,9 +469,9 @@ module krl_geom_pos
     // the sum of the others fails when a vertex lies far from the other two, because that sum
     // then cancels far below its terms and a large UV value at the far vertex carries it into
     // the image. A thin triangle magnifies any rounding of c or of d x g, so both are carried
-    // as high and low pairs and each weight is rounded once. Everything starts from the
-    // positions as the hit arrives, the even half from the input port and the odd half from
-    // its register.
+    // as three words, a high and low pair and a tail, and each weight keeps its own value to
+    // about 2^-47. Everything starts from the positions as the hit arrives, the even half from
+    // the input port and the odd half from its register.
     xf_t [2:0][NumAxes-1:0] side_pos;
     xf_t [NumAxes-1:0] side_dir;
 
@@ -491,7 +497,7 @@ module krl_geom_pos
     endfunction
 
     // s1 = d x (p2 - p0) on even cycles and s2 = d x (p0 - p1) on odd cycles
-    xf_t [NumAxes-1:0] side_hi, side_lo;
+    xf_t [NumAxes-1:0] side_hi, side_lo, side_tail;
 
     for (genvar k = 0; k < NumAxes; k++) begin : g_side
       xf_t [SideTerms-1:0] side_a, side_b;
@@ -507,20 +513,22 @@ module krl_geom_pos
       krl_fp_sop #(
           .NumTerms(SideTerms),
           .Latency (SopLat),
-          .HasLow  (1'b1)
+          .HasLow  (1'b1),
+          .HasTail (1'b1)
       ) u_side (
-          .clk_i   (clk_i),
-          .a_i     (side_a),
-          .b_i     (side_b),
-          .neg_i   (SideNeg),
-          .res_o   (side_hi[k]),
-          .res_lo_o(side_lo[k])
+          .clk_i     (clk_i),
+          .a_i       (side_a),
+          .b_i       (side_b),
+          .neg_i     (SideNeg),
+          .res_o     (side_hi[k]),
+          .res_lo_o  (side_lo[k]),
+          .res_tail_o(side_tail[k])
       );
     end
 
     // s0 = d x (p1 - p2): x on even cycles and y on odd cycles here, z beside cz below
     xf_t [SideTerms-1:0] side0_a, side0_b;
-    xf_t side0_hi, side0_lo;
+    xf_t side0_hi, side0_lo, side0_tail;
 
     always_comb begin
       if (phase_i) begin
@@ -533,14 +541,16 @@ module krl_geom_pos
     krl_fp_sop #(
         .NumTerms(SideTerms),
         .Latency (SopLat),
-        .HasLow  (1'b1)
+        .HasLow  (1'b1),
+        .HasTail (1'b1)
     ) u_side0 (
-        .clk_i   (clk_i),
-        .a_i     (side0_a),
-        .b_i     (side0_b),
-        .neg_i   (SideNeg),
-        .res_o   (side0_hi),
-        .res_lo_o(side0_lo)
+        .clk_i     (clk_i),
+        .a_i       (side0_a),
+        .b_i       (side0_b),
+        .neg_i     (SideNeg),
+        .res_o     (side0_hi),
+        .res_lo_o  (side0_lo),
+        .res_tail_o(side0_tail)
     );
 
     // c = p0 x p1 + p1 x p2 + p2 x p0: cx then cy on one operator, cz then s0z on the other
@@ -557,7 +567,7 @@ module krl_geom_pos
     xf_t [CrossPosTerms-1:0] cross_xy_a, cross_xy_b, cross_z_a, cross_z_b;
     xf_t [SideTerms-1:0] side0_z_a, side0_z_b;
     logic [CrossPosTerms-1:0] cross_z_neg;
-    xf_t c_xy_hi, c_xy_lo, c_z_hi, c_z_lo;
+    xf_t c_xy_hi, c_xy_lo, c_xy_tail, c_z_hi, c_z_lo, c_z_tail;
 
     always_comb begin
       cross_pos_terms(side_pos, phase_i ? AxisY : AxisX, cross_xy_a, cross_xy_b);
@@ -577,27 +587,31 @@ module krl_geom_pos
     krl_fp_sop #(
         .NumTerms(CrossPosTerms),
         .Latency (SopLat),
-        .HasLow  (1'b1)
+        .HasLow  (1'b1),
+        .HasTail (1'b1)
     ) u_c_xy (
-        .clk_i   (clk_i),
-        .a_i     (cross_xy_a),
-        .b_i     (cross_xy_b),
-        .neg_i   (CrossPosNeg),
-        .res_o   (c_xy_hi),
-        .res_lo_o(c_xy_lo)
+        .clk_i     (clk_i),
+        .a_i       (cross_xy_a),
+        .b_i       (cross_xy_b),
+        .neg_i     (CrossPosNeg),
+        .res_o     (c_xy_hi),
+        .res_lo_o  (c_xy_lo),
+        .res_tail_o(c_xy_tail)
     );
 
     krl_fp_sop #(
         .NumTerms(CrossPosTerms),
         .Latency (SopLat),
-        .HasLow  (1'b1)
+        .HasLow  (1'b1),
+        .HasTail (1'b1)
     ) u_c_z (
-        .clk_i   (clk_i),
-        .a_i     (cross_z_a),
-        .b_i     (cross_z_b),
-        .neg_i   (cross_z_neg),
-        .res_o   (c_z_hi),
-        .res_lo_o(c_z_lo)
+        .clk_i     (clk_i),
+        .a_i       (cross_z_a),
+        .b_i       (cross_z_b),
+        .neg_i     (cross_z_neg),
+        .res_o     (c_z_hi),
+        .res_lo_o  (c_z_lo),
+        .res_tail_o(c_z_tail)
     );
 
     // High parts of s1, s0x, cx and cz come on even cycles, the rest a cycle or two later.
@@ -640,12 +654,13 @@ module krl_geom_pos
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_b (
-        .clk_i   (clk_i),
-        .a_i     ({side_high, side_high, side_low}),
-        .b_i     ({c_hi_q, c_lo, c_hi_q}),
-        .neg_i   ('0),
-        .res_o   (w_res),
-        .res_lo_o(w_lo)
+        .clk_i     (clk_i),
+        .a_i       ({side_high, side_high, side_low}),
+        .b_i       ({c_hi_q, c_lo, c_hi_q}),
+        .neg_i     ('0),
+        .res_o     (w_res),
+        .res_lo_o  (w_lo),
+        .res_tail_o()
     );
 
     // w0 = s0.c on odd cycles, beside w2, so every operand is a register there
@@ -656,12 +671,13 @@ module krl_geom_pos
         .Latency (SopLat),
         .HasLow  (1'b1)
     ) u_b0 (
-        .clk_i   (clk_i),
-        .a_i     ({s0_hi_q, s0_hi_q, s0_lo_q}),
-        .b_i     ({c_hi_q, c_lo_q, c_hi_q}),
-        .neg_i   ('0),
-        .res_o   (w0_res),
-        .res_lo_o(w0_lo)
+        .clk_i     (clk_i),
+        .a_i       ({s0_hi_q, s0_hi_q, s0_lo_q}),
+        .b_i       ({c_hi_q, c_lo_q, c_hi_q}),
+        .neg_i     ('0),
+        .res_o     (w0_res),
+        .res_lo_o  (w0_lo),
+        .res_tail_o()
     );
 
     always_ff @(posedge clk_i) begin
@@ -670,24 +686,102 @@ module krl_geom_pos
       end
     end
 
-    // The weights are kept unscaled, because a common scale could push the smallest one out of
-    // the xf range. The low parts of w0 and w2 come a cycle after the others and join the group
-    // at its write.
-    xf_t w0_q, w1_q, w2_q, w1_lo_q;
+    // Second-order terms
+    // The tails come two cycles after the high parts, so the weights take their second-order
+    // terms hi.tail + lo.lo + tail.hi a cycle later than the first-order ones, w2 and w0 on odd
+    // cycles and w1 on the even cycle after. By then the registers above hold the next hit's
+    // s1 and c, so w1 takes its operands from a second copy.
+    xf_t [NumAxes-1:0] s1_tail_q, s2_tail, s0_tail, c_tail_q, c_tail;
+    xf_t [NumAxes-1:0] s1_hi_hold_q, s1_lo_hold_q, c_hi_hold_q, c_lo_hold_q;
+    xf_t s0_x_tail_q;
 
     always_ff @(posedge clk_i) begin
       if (phase_i) begin
-        w0_q    <= w0_res;
-        w1_q    <= w1_hold;
-        w2_q    <= w_res;
-        w1_lo_q <= w_lo;
+        s1_lo_hold_q   <= s1_lo_q;
+        c_hi_hold_q    <= c_hi_q;
+        c_lo_hold_q    <= c_lo_q;
+        c_tail_q[AxisY] <= c_xy_tail;
+      end else begin
+        s1_hi_hold_q    <= s1_hi_q;
+        s1_tail_q       <= side_tail;
+        s0_x_tail_q     <= side0_tail;
+        c_tail_q[AxisX] <= c_xy_tail;
+        c_tail_q[AxisZ] <= c_z_tail;
+      end
+    end
+
+    assign s2_tail = side_tail;
+    assign s0_tail = {c_z_tail, side0_tail, s0_x_tail_q};
+    assign c_tail  = {c_tail_q[AxisZ], phase_i ? c_xy_tail : c_tail_q[AxisY], c_tail_q[AxisX]};
+
+    // w2 on odd cycles and w1 on even cycles, with one rounding each
+    xf_t [NumAxes-1:0] second_high, second_low, second_tail, second_c_high, second_c_low;
+    xf_t w_second, w0_second;
+
+    always_comb begin
+      if (phase_i) begin
+        second_high   = s2_hi_q;
+        second_low    = s2_lo_q;
+        second_tail   = s2_tail;
+        second_c_high = c_hi_q;
+        second_c_low  = c_lo;
+      end else begin
+        second_high   = s1_hi_hold_q;
+        second_low    = s1_lo_hold_q;
+        second_tail   = s1_tail_q;
+        second_c_high = c_hi_hold_q;
+        second_c_low  = c_lo_hold_q;
+      end
+    end
+
+    krl_fp_sop #(
+        .NumTerms(WeightTerms),
+        .Latency (SopLat)
+    ) u_second (
+        .clk_i     (clk_i),
+        .a_i       ({second_high, second_low, second_tail}),
+        .b_i       ({c_tail, second_c_low, second_c_high}),
+        .neg_i     ('0),
+        .res_o     (w_second),
+        .res_lo_o  (),
+        .res_tail_o()
+    );
+
+    // w0 on odd cycles, beside w2
+    krl_fp_sop #(
+        .NumTerms(WeightTerms),
+        .Latency (SopLat)
+    ) u_second0 (
+        .clk_i     (clk_i),
+        .a_i       ({s0_hi_q, s0_lo_q, s0_tail}),
+        .b_i       ({c_tail, c_lo_q, c_hi_q}),
+        .neg_i     ('0),
+        .res_o     (w0_second),
+        .res_lo_o  (),
+        .res_tail_o()
+    );
+
+    // The weights are kept unscaled, because a common scale could push the smallest one out of
+    // the xf range. The low parts of w0 and w2 and the second-order term of w1 come a cycle
+    // after the others and join the group at its write.
+    xf_t w0_q, w1_q, w2_q, w1_lo_q, w0_tail_q, w2_tail_q;
+
+    always_ff @(posedge clk_i) begin
+      if (phase_i) begin
+        w0_q      <= w0_res;
+        w1_q      <= w1_hold;
+        w2_q      <= w_res;
+        w1_lo_q   <= w_lo;
+        w0_tail_q <= w0_second;
+        w2_tail_q <= w_second;
       end
     end
 
     always_comb begin
-      aniso_o           = '0;
-      aniso_o.weight    = {w2_q, w1_q, w0_q};
-      aniso_o.weight_lo = {w_lo, w1_lo_q, w0_lo};
+      aniso_o             = '0;
+      aniso_o.weight      = {w2_q, w1_q, w0_q};
+      aniso_o.weight_lo   = {w_lo, w1_lo_q, w0_lo};
+      aniso_o.weight_tail = {w2_tail_q, w_second, w0_tail_q};
     end
 
     assign aniso_wr_o     = valid_q[AnisoCycle];

@@ -4,8 +4,8 @@
 // u = (ua - uj) wa + (ub - uj) wb and likewise for v, in xf with one rounding per component.
 // The pivot j is the vertex whose coordinate has the smallest exponent, chosen for u and v
 // apart, and a and b are the two after it. The sum takes the record's UV values directly and
-// both the high and low parts of the weights, so no UV difference is rounded. The weights
-// come later than the UV values, in cycle WeightCycle, and the UV values wait for them.
+// all three parts of the weights, so no UV difference is rounded. The weights come later than
+// the UV values, in cycle WeightCycle, and the UV values wait for them.
 // Both components are then aligned to a 16-bit fixed point, one SFU rsqrt of
 // their squared length normalizes them, and the result is rounded to s1.14. A
 // zero image gives (1.0, 0).
@@ -30,6 +30,7 @@ module krl_major_axis
     input fp32_t [NumVerts-1:0][NumCoords-1:0] uv_i,
     input xf_t   [NumVerts-1:0]                weight_i,
     input xf_t   [NumVerts-1:0]                weight_lo_i,
+    input xf_t   [NumVerts-1:0]                weight_tail_i,
 
     output sfu_req_t sfu_req_o,
     input  sfu_rsp_t sfu_rsp_i,
@@ -41,7 +42,7 @@ module krl_major_axis
   localparam int unsigned CoordU = 0;
   localparam int unsigned CoordV = 1;
   localparam int unsigned VertexW = 2;
-  localparam int unsigned ImageTerms = 8;
+  localparam int unsigned ImageTerms = 12;
   localparam int unsigned FixW = 16;
   localparam int unsigned SignedW = FixW + 1;
   localparam int unsigned SquareW = 2 * FixW;
@@ -108,7 +109,7 @@ module krl_major_axis
   // weights arrive with phase_i low and are held for the v component.
   fp32_t [UvSlot:0][NumVerts-1:0][NumCoords-1:0] uv_line_q;
   fp32_t [NumVerts-1:0][NumCoords-1:0] uv_q;
-  xf_t [NumVerts-1:0] weight_q, weight_lo_q;
+  xf_t [NumVerts-1:0] weight_q, weight_lo_q, weight_tail_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i) begin
@@ -119,6 +120,7 @@ module krl_major_axis
     end else begin
       weight_q    <= weight_i;
       weight_lo_q <= weight_lo_i;
+      weight_tail_q <= weight_tail_i;
     end
   end
 
@@ -130,15 +132,17 @@ module krl_major_axis
   // error. That keeps the error within three times that of the plain sum u0 w0 + u1 w1 + u2 w2,
   // and unlike that sum it does not grow with an offset common to the three coordinates.
   int unsigned coord;
-  xf_t [NumVerts-1:0] uv_xf, weight_now, weight_lo_now;
+  xf_t [NumVerts-1:0] uv_xf, weight_now, weight_lo_now, weight_tail_now;
   logic [NumVerts-1:0][Fp32ExpW-1:0] uv_exp;
   logic [VertexW-1:0] pivot, first, second;
   xf_t uv_pivot_q, uv_first_q, uv_second_q;
   xf_t weight_first_q, weight_second_q, weight_first_lo_q, weight_second_lo_q;
+  xf_t weight_first_tail_q, weight_second_tail_q;
 
   assign coord = phase_i ? CoordV : CoordU;
   assign weight_now = phase_i ? weight_q : weight_i;
   assign weight_lo_now = phase_i ? weight_lo_q : weight_lo_i;
+  assign weight_tail_now = phase_i ? weight_tail_q : weight_tail_i;
 
   always_comb begin
     for (int k = 0; k < NumVerts; k++) begin
@@ -157,44 +161,49 @@ module krl_major_axis
   end
 
   always_ff @(posedge clk_i) begin
-    uv_pivot_q         <= uv_xf[pivot];
-    uv_first_q         <= uv_xf[first];
-    uv_second_q        <= uv_xf[second];
-    weight_first_q     <= weight_now[first];
-    weight_second_q    <= weight_now[second];
-    weight_first_lo_q  <= weight_lo_now[first];
-    weight_second_lo_q <= weight_lo_now[second];
+    uv_pivot_q           <= uv_xf[pivot];
+    uv_first_q           <= uv_xf[first];
+    uv_second_q          <= uv_xf[second];
+    weight_first_q       <= weight_now[first];
+    weight_second_q      <= weight_now[second];
+    weight_first_lo_q    <= weight_lo_now[first];
+    weight_second_lo_q   <= weight_lo_now[second];
+    weight_first_tail_q  <= weight_tail_now[first];
+    weight_second_tail_q <= weight_tail_now[second];
   end
 
-  // Image as ua wa + ub wb - uj wa - uj wb, with each weight taken as its high and low part
+  // Image as ua wa + ub wb - uj wa - uj wb, with each weight taken as its three parts
   xf_t [ImageTerms-1:0] image_a, image_b;
   xf_t image;
   xf_t image_u_q;
 
-  assign image_a = {
-    uv_first_q, uv_first_q, uv_second_q, uv_second_q, uv_pivot_q, uv_pivot_q, uv_pivot_q, uv_pivot_q
-  };
+  assign image_a = {{3{uv_first_q}}, {3{uv_second_q}}, {6{uv_pivot_q}}};
   assign image_b = {
     weight_first_q,
     weight_first_lo_q,
+    weight_first_tail_q,
     weight_second_q,
     weight_second_lo_q,
+    weight_second_tail_q,
     weight_first_q,
     weight_first_lo_q,
+    weight_first_tail_q,
     weight_second_q,
-    weight_second_lo_q
+    weight_second_lo_q,
+    weight_second_tail_q
   };
 
   krl_fp_sop #(
       .NumTerms(ImageTerms),
       .Latency (SopLat)
   ) u_image (
-      .clk_i   (clk_i),
-      .a_i     (image_a),
-      .b_i     (image_b),
-      .neg_i   (8'b0000_1111),
-      .res_o   (image),
-      .res_lo_o()
+      .clk_i     (clk_i),
+      .a_i       (image_a),
+      .b_i       (image_b),
+      .neg_i     (12'b0000_0011_1111),
+      .res_o     (image),
+      .res_lo_o  (),
+      .res_tail_o()
   );
 
   always_ff @(posedge clk_i) begin

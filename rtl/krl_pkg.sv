@@ -375,10 +375,11 @@ package krl_pkg;
   } krl_cone_qdir_t;
 
   // Anisotropic footprint: barycentric weight of the projected direction at each vertex, as
-  // high and low parts
+  // high and low parts and the second-order terms
   typedef struct packed {
     xf_t [2:0] weight;
     xf_t [2:0] weight_lo;
+    xf_t [2:0] weight_tail;
   } krl_cone_aniso_t;
 
   localparam int unsigned ConeBaseW = $bits(krl_cone_base_row_t);

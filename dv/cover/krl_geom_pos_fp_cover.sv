@@ -231,6 +231,36 @@ module krl_geom_pos_fp_cover
         .any_product  (|krl_geom_pos.g_aniso.u_b0.u_sum.s2_nonzero_q),
         .result       (krl_geom_pos.g_aniso.u_b0.u_sum.result)
     );
+
+    // Second-order terms: w2 on odd cycles and w1 on the even cycle after
+    krl_fp_sop_cover u_second_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[WeightCycle+1] || valid_q[WeightCycle+2]),
+        .sign         (krl_geom_pos.g_aniso.u_second.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_second.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_second.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_second.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_second.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_second.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_second.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_second.u_sum.result)
+    );
+
+    // Second-order terms of w0, beside w2
+    krl_fp_sop_cover u_second0_cover (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .operand_valid(valid_q[WeightCycle+1]),
+        .sign         (krl_geom_pos.g_aniso.u_second0.u_sum.s5_sign_q),
+        .exponent     (krl_geom_pos.g_aniso.u_second0.u_sum.s5_exp_q),
+        .mant         (krl_geom_pos.g_aniso.u_second0.u_sum.mant),
+        .guard        (krl_geom_pos.g_aniso.u_second0.u_sum.guard),
+        .sticky       (krl_geom_pos.g_aniso.u_second0.u_sum.sticky),
+        .zero         (krl_geom_pos.g_aniso.u_second0.u_sum.s5_zero_q),
+        .any_product  (|krl_geom_pos.g_aniso.u_second0.u_sum.s2_nonzero_q),
+        .result       (krl_geom_pos.g_aniso.u_second0.u_sum.result)
+    );
   end
 
 endmodule

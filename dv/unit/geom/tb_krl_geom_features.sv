@@ -31,7 +31,9 @@ module tb_krl_geom_features #(
   localparam int unsigned AttrConeLatency = Sched.attr_end + 1;
   localparam int unsigned NumGroups = 4;
   localparam real FTol = 1.0 / 65536.0;
-  localparam real WeightTol = 1.0 / 17592186044416.0;  // 2^-44
+  // A weight must be within 2^-47 of itself plus 2^-69 of its terms
+  localparam int WeightOwnLog2 = -47;
+  localparam int WeightTermLog2 = -69;
 
   // Scenes
   typedef enum int {
@@ -51,6 +53,8 @@ module tb_krl_geom_features #(
     NeedleCase,
     FarVertex,
     FarVertexCase,
+    EdgeCancel,
+    EdgeCase,
     RangeCase,
     NumKinds
   } kind_e;
@@ -253,6 +257,7 @@ module tb_krl_geom_features #(
     longint unsigned start;
     range_e          range_case;
     range_expect_t   expectation;
+    int              cancel_vertex;
   } hit_t;
 
   typedef real vec_t[3];
@@ -657,6 +662,122 @@ module tb_krl_geom_features #(
     h.expectation = x;
   endfunction
 
+  typedef logic signed [255:0] big_t;
+  typedef big_t big_vec_t[3];
+
+  function automatic big_t big_dot(big_vec_t a, big_vec_t b);
+    return a[0] * b[0] + a[1] * b[1] + a[2] * b[2];
+  endfunction
+
+  function automatic big_vec_t big_cross(big_vec_t a, big_vec_t b);
+    big_vec_t r;
+    for (int k = 0; k < 3; k++) r[k] = a[(k+1)%3] * b[(k+2)%3] - a[(k+2)%3] * b[(k+1)%3];
+    return r;
+  endfunction
+
+  function automatic big_t big_abs(big_t x);
+    return x < 0 ? -x : x;
+  endfunction
+
+  function automatic big_t big_rand(int bits);
+    big_t r;
+    r = big_t'($urandom_range(0, (1 << bits) - 1));
+    return $urandom_range(0, 1) == 1 ? -r : r;
+  endfunction
+
+  // Integer triangle whose projected direction runs along q2 - q0 to within about 1 / (h k),
+  // where h / k is the last convergent of |v_c| / |v_b| below the limit. The weight of q1 is
+  // e1.v with v = d |e2|^2 - e2 (d.e2), so e1 = (0, -h, k) on axes a, b, c nearly cancels it.
+  // q0 and d are integers below 2^23 and q2 a multiple of 4 below 2^25, so that s and c need
+  // more than 48 bits. We keep the hit when the weight is 2^-36 to 2^-44 of its terms.
+  function automatic void edge_cancel_hit(inout hit_t h);
+    big_vec_t q0, q1, q2, e1, e2, d, v, side, c;
+    big_t x, y, h_prev, h_now, k_prev, k_now, h_next, k_next, quotient, rest, limit, weight;
+    big_t terms;
+    real level, uv_far, base, step, ratio, other;
+    int axis, b_axis, c_axis, shift, first;
+    bit found;
+    found = 1'b0;
+    while (!found) begin
+      for (int k = 0; k < 3; k++) begin
+        q0[k] = big_rand(23);
+        q2[k] = 4 * big_rand(23);
+        d[k]  = big_rand(23);
+        e2[k] = q2[k] - q0[k];
+      end
+      for (int k = 0; k < 3; k++) v[k] = d[k] * big_dot(e2, e2) - e2[k] * big_dot(d, e2);
+      axis   = $urandom_range(0, 2);
+      b_axis = (axis + 1) % 3;
+      c_axis = (axis + 2) % 3;
+      if (v[b_axis] == 0 || v[c_axis] == 0) continue;
+
+      // Convergents of |v_c| / |v_b|
+      limit = big_t'(1) <<< $urandom_range(17, 22);
+      x = big_abs(v[c_axis]);
+      y = big_abs(v[b_axis]);
+      h_prev = 1;
+      k_prev = 0;
+      h_now = x / y;
+      k_now = 1;
+      rest = x - h_now * y;
+      x = y;
+      y = rest;
+      while (y != 0) begin
+        quotient = x / y;
+        h_next   = quotient * h_now + h_prev;
+        k_next   = quotient * k_now + k_prev;
+        if (h_next >= limit || k_next >= limit) break;
+        h_prev = h_now;
+        k_prev = k_now;
+        h_now = h_next;
+        k_now = k_next;
+        rest = x - quotient * y;
+        x = y;
+        y = rest;
+      end
+      if (h_now == 0 || k_now < 16) continue;
+      e1[axis]   = 0;
+      e1[c_axis] = k_now;
+      e1[b_axis] = ((v[b_axis] < 0) == (v[c_axis] < 0)) ? -h_now : h_now;
+      for (int k = 0; k < 3; k++) q1[k] = q0[k] + e1[k];
+
+      // Weight of q1 against its terms
+      c = big_cross(e1, e2);
+      side = big_cross(d, e2);
+      weight = big_dot(side, c);
+      terms = big_abs(side[0] * c[0]) + big_abs(side[1] * c[1]) + big_abs(side[2] * c[2]);
+      if (weight == 0) continue;
+      level = $ln(real'(big_abs(weight)) / real'(terms)) / $ln(2.0);
+      found = level <= -36.0 && level >= -44.0;
+    end
+
+    // Vertex q1 goes to a random index, and positions are scaled to about 1.
+    shift = $urandom_range(0, 2);
+    h.cancel_vertex = (1 + shift) % 3;
+    for (int k = 0; k < 3; k++) begin
+      h.pos.pos[shift][k] = real_to_fp(real'(q0[k]) * pow2(-23));
+      h.pos.pos[(1+shift)%3][k] = real_to_fp(real'(q1[k]) * pow2(-23));
+      h.pos.pos[(2+shift)%3][k] = real_to_fp(real'(q2[k]) * pow2(-23));
+      h.pos.dir[k] = real_to_fp(real'(d[k]) * pow2(-23));
+    end
+
+    // The far vertex's UV is large, the other two differ by a small step, so that the image is
+    // the sum of two comparable terms: uv_q1 w1 + step w2.
+    other = -real'(big_dot(big_cross(d, e1), c));
+    ratio = real'(weight) / other;
+    first = $urandom_range(0, 1);
+    for (int j = 0; j < 2; j++) begin
+      uv_far = ($urandom_range(0, 1) == 1 ? 1.0 : -1.0) * pow2($urandom_range(10, 13)) *
+          (1.0 + 0.5 * rand_unit());
+      base = $urandom_range(0, 3) == 0 ? 0.0 : pow2(-22) * (1.0 + 0.5 * rand_unit());
+      step = uv_far * ratio * (j == first ? 0.5 : 2.0) * (1.0 + 0.25 * rand_unit());
+      if ($urandom_range(0, 1) == 1) step = -step;
+      h.rec.uv[shift][j] = real_to_fp(base);
+      h.rec.uv[(1+shift)%3][j] = real_to_fp(uv_far);
+      h.rec.uv[(2+shift)%3][j] = real_to_fp(base + step);
+    end
+  endfunction
+
   function automatic hit_t gen_hit(kind_e kind);
     hit_t h;
 
@@ -933,6 +1054,39 @@ module tb_krl_geom_features #(
         h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
         h.status_in = KrlStOk;
       end
+      EdgeCancel: begin
+        edge_cancel_hit(h);
+        for (int k = 0; k < 3; k++) h.rec.nrm[k] = oct_encode(rand_dir());
+        h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
+      end
+      EdgeCase: begin
+        // d projected runs along p2 - p0 to within about 2^-43, and (u1, v1) lies far from the
+        // other two, which differ by a small step at right angles.
+        h.pos.pos[0] = xyz(32'h3f1477c5, 32'hbe85b28b, 32'hbf023d09);
+        h.pos.pos[1] = xyz(32'hbf63c12f, 32'h3ee579f3, 32'hbec7cf8f);
+        h.pos.pos[2] = xyz(32'h3e816a28, 32'hbf0ccc79, 32'h3f113737);
+        h.pos.dir = xyz(32'h3e7d76cf, 32'h3f468024, 32'h3fae8fa1);
+        h.pos.w = Fp32One;
+        h.pos.gamma = 32'h0;
+        h.pos.t = Fp32One;
+        h.secondary = 1'b1;
+        h.rec = record_of(
+            {
+              32'h0,
+              32'h0,
+              32'h0,
+              32'h34fa611d,
+              32'h34c77438,
+              32'h45f8dba6,
+              32'h44f0308d,
+              32'h34fa661d,
+              32'h34c75f81
+            }
+        );
+        h.desc = '{height_m1: 16'd63, width_m1: 16'd63};
+        h.status_in = KrlStOk;
+        h.cancel_vertex = 1;
+      end
       RangeCase: range_hit(h);
       default:   ;
     endcase
@@ -1159,6 +1313,155 @@ module tb_krl_geom_features #(
     end
   endtask
 
+  int edge_checked = 0, edge_skipped = 0;
+  int edge_level_checked[50], edge_level_failed[50];
+  bit  edge_case_shown = 1'b0;
+  real worst_edge = 0.0;
+
+  // Exact vertex weights on wide integers. An FP32 value is held as the integer value * 2^149,
+  // so s and c are integers at 2^298 and the weight at 2^596. A double-double c is not enough
+  // here, because it loses about 2^-104 of |e1| |e2|, which is far more than 2^-47 of c when
+  // one vertex lies 2^60 away from the other two.
+  localparam int FpScaleLog2 = 149;
+  typedef logic signed [1279:0] wide_t;
+  typedef wide_t wide_vec_t[3];
+
+  function automatic wide_t wide_of_fp(fp32_t f);
+    wide_t v;
+    if (f[30:23] == '0) return '0;
+    v = wide_t'({1'b1, f[22:0]}) <<< (int'(f[30:23]) - 1);
+    return f[31] ? -v : v;
+  endfunction
+
+  function automatic int wide_length(wide_t magnitude);
+    logic [63:0] word;
+    for (int w = $bits(wide_t) / 64 - 1; w >= 0; w--) begin
+      word = magnitude[w*64+:64];
+      if (word != 0) begin
+        for (int i = 63; i >= 0; i--) begin
+          if (word[i]) return w * 64 + i + 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Nearest double of x * 2^-scale_log2, from its top 62 bits
+  function automatic real wide_to_real(wide_t x, int scale_log2);
+    wide_t magnitude;
+    longint top;
+    int length, shift;
+    magnitude = x < 0 ? -x : x;
+    length = wide_length(magnitude);
+    if (length == 0) return 0.0;
+    shift = length > 62 ? length - 62 : 0;
+    top = longint'(magnitude >>> shift);
+    return (x < 0 ? -1.0 : 1.0) * real'(top) * pow2(shift - scale_log2);
+  endfunction
+
+  // x * 2^scale_log2 as an integer, for an x that is one at that scale
+  function automatic wide_t wide_of_real(real x, int scale_log2);
+    logic [63:0] bits;
+    wide_t v;
+    int shift;
+    bits = $realtobits(x);
+    if (bits[62:52] == '0) return '0;
+    shift = int'(bits[62:52]) - 1075 + scale_log2;
+    v = wide_t'({1'b1, bits[51:0]});
+    v = shift >= 0 ? v <<< shift : v >>> -shift;
+    return bits[63] ? -v : v;
+  endfunction
+
+  function automatic wide_vec_t wide_cross(wide_vec_t a, wide_vec_t b);
+    wide_vec_t r;
+    for (int k = 0; k < 3; k++) r[k] = a[(k+1)%3] * b[(k+2)%3] - a[(k+2)%3] * b[(k+1)%3];
+    return r;
+  endfunction
+
+  // Weight of a vertex, (d x g).c with g = p[k+1] - p[k+2], as a double-double of its exact
+  // value, and the sum of |s_i c_i| over its terms
+  function automatic void vertex_weight(hit_t h, int vertex, output dd_t weight, output real terms);
+    wide_vec_t p[3], d, e1, e2, g, side, c;
+    wide_t exact;
+    for (int k = 0; k < 3; k++) begin
+      for (int v = 0; v < 3; v++) p[v][k] = wide_of_fp(h.pos.pos[v][k]);
+      d[k] = wide_of_fp(h.pos.dir[k]);
+    end
+    for (int k = 0; k < 3; k++) begin
+      e1[k] = p[1][k] - p[0][k];
+      e2[k] = p[2][k] - p[0][k];
+      g[k]  = p[(vertex+1)%3][k] - p[(vertex+2)%3][k];
+    end
+    c = wide_cross(e1, e2);
+    side = wide_cross(d, g);
+    exact = side[0] * c[0] + side[1] * c[1] + side[2] * c[2];
+    weight.hi = wide_to_real(exact, 4 * FpScaleLog2);
+    weight.lo = wide_to_real(exact - wide_of_real(weight.hi, 4 * FpScaleLog2), 4 * FpScaleLog2);
+    terms = 0.0;
+    for (int k = 0; k < 3; k++) begin
+      terms += abs_real(
+          wide_to_real(side[k], 2 * FpScaleLog2) * wide_to_real(c[k], 2 * FpScaleLog2));
+    end
+  endfunction
+
+  // Triangles whose projected direction runs along an edge, against the double-double
+  // direction wherever float64 is within 2^-12 of it, with the count by the cancellation of the
+  // weight of the vertex opposite that edge
+  task automatic check_edge(hit_t h, real got_u, real got_v);
+    real eu, ev, elen, fu, fv, flen, err, terms;
+    dd_t weight;
+    int  level;
+    axis_triple(h, 1'b0, eu, ev);
+    axis_float64(h, fu, fv);
+    elen = $sqrt(eu * eu + ev * ev);
+    flen = $sqrt(fu * fu + fv * fv);
+    if (elen == 0.0 || flen == 0.0) begin
+      edge_skipped++;
+      if (h.kind == EdgeCase) fail("edge case: no reference");
+      return;
+    end
+    eu  = eu / elen;
+    ev  = ev / elen;
+    err = abs_real(fu / flen - eu);
+    if (abs_real(fv / flen - ev) > err) err = abs_real(fv / flen - ev);
+    if (h.kind == EdgeCase && !edge_case_shown) begin
+      edge_case_shown = 1'b1;
+      $display("  edge case: axis (%f, %f), exact (%f, %f), float64 off by %e", got_u, got_v, eu,
+               ev, err);
+      if (abs_real(eu - 0.651044) > 1.0e-5 || abs_real(ev + 0.759040) > 1.0e-5) begin
+        fail($sformatf("edge case reference (%f, %f)", eu, ev));
+      end
+    end
+    if (err > Float64Tol) begin
+      edge_skipped++;
+      if (h.kind == EdgeCase) fail("edge case: float64 off the exact direction");
+      return;
+    end
+    vertex_weight(h, h.cancel_vertex, weight, terms);
+    level = weight.hi == 0.0 ? 49 : -$rtoi($floor(log2_real(abs_real(weight.hi) / terms)));
+    if (level > 49) level = 49;
+    if (level < 0) level = 0;
+    edge_checked++;
+    edge_level_checked[level]++;
+    err = abs_real(got_u - eu);
+    if (abs_real(got_v - ev) > err) err = abs_real(got_v - ev);
+    if (err > worst_edge) worst_edge = err;
+    if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
+    if (err > AxisTol) begin
+      edge_level_failed[level]++;
+      fail($sformatf(
+           "%s: axis (%f, %f) expected (%f, %f), weight %0d at 2^-%0d of its terms",
+           h.kind.name(),
+           got_u,
+           got_v,
+           eu,
+           ev,
+           h.cancel_vertex,
+           level
+           ));
+    end
+  endtask
+
   int range_checked[NumRangeCases];
 
   task automatic check_range(hit_t h, krl_result_t r);
@@ -1310,6 +1613,9 @@ module tb_krl_geom_features #(
       end else if (h.kind inside {FarVertex, FarVertexCase}) begin
         if (norm(dp) >= pow2(-10) * norm(d)) check_far(h, got_u, got_v);
         else if (h.kind == FarVertexCase) fail("far-vertex case: projection below 2^-10");
+      end else if (h.kind inside {EdgeCancel, EdgeCase}) begin
+        if (norm(dp) >= pow2(-10) * norm(d)) check_edge(h, got_u, got_v);
+        else if (h.kind == EdgeCase) fail("edge case: projection below 2^-10");
       end else if (h.kind == StraightOn) begin
         axis_straight++;
         if (r.axis_u != 16'h4000 || r.axis_v != '0) begin
@@ -1401,32 +1707,20 @@ module tb_krl_geom_features #(
     f_checked++;
   endtask
 
-  // Vertex weights (d x g).c, unscaled, with g = p[k+1] - p[k+2] exact. Each high
-  // and low pair must be within 2^-44 |d x g| |c| of it. Weights that are zero must come out as
-  // zeros, and pairs that float64 cannot hold are left out.
+  // Vertex weights (d x g).c, unscaled, with g = p[k+1] - p[k+2] exact. The three parts of each
+  // must be within 2^-47 of the weight plus 2^-69 of the sum of |s_i c_i| over its terms.
+  // Weights that are zero must come out as zeros, and weights that float64 cannot hold are left
+  // out.
   task automatic check_weights(hit_t h, krl_cone_aniso_t got);
-    dd_vec_t e1, e2, d, side, opposite, c;
-    dd_t weight[3];
-    real norm_c, norm_side, err, tol;
+    dd_t weight[3], sum;
+    real terms[3], err, tol;
     bit all_zero, too_large;
-    e1 = dd_edge(h.pos, 1);
-    e2 = dd_edge(h.pos, 2);
-    c  = dd_cross(e1, e2);
-    for (int k = 0; k < 3; k++) d[k] = dd_of(fp_to_real(h.pos.dir[k]));
-    norm_c = 0.0;
-    for (int k = 0; k < 3; k++) norm_c += c[k].hi * c[k].hi;
-    norm_c = $sqrt(norm_c);
-    all_zero = 1'b1;
+    all_zero  = 1'b1;
     too_large = 1'b0;
     for (int v = 0; v < 3; v++) begin
-      for (int k = 0; k < 3; k++) begin
-        opposite[k] =
-            two_sum(fp_to_real(h.pos.pos[(v+1)%3][k]), -fp_to_real(h.pos.pos[(v+2)%3][k]));
-      end
-      side = dd_cross(d, opposite);
-      weight[v] = dd_dot(side, c);
+      vertex_weight(h, v, weight[v], terms[v]);
       if (weight[v].hi != 0.0) all_zero = 1'b0;
-      if (abs_real(weight[v].hi) > pow2(1000)) too_large = 1'b1;
+      if (abs_real(weight[v].hi) > pow2(1000) || terms[v] > pow2(1000)) too_large = 1'b1;
     end
     if (all_zero) begin
       if (got != '0) fail($sformatf("%s: weights %h for zero weights", h.kind.name(), got));
@@ -1438,24 +1732,21 @@ module tb_krl_geom_features #(
       return;
     end
     for (int v = 0; v < 3; v++) begin
-      for (int k = 0; k < 3; k++) begin
-        opposite[k] =
-            two_sum(fp_to_real(h.pos.pos[(v+1)%3][k]), -fp_to_real(h.pos.pos[(v+2)%3][k]));
-      end
-      side = dd_cross(d, opposite);
-      norm_side =
-          $sqrt(side[0].hi * side[0].hi + side[1].hi * side[1].hi + side[2].hi * side[2].hi);
-      tol = WeightTol * norm_side * norm_c + pow2(-1000);
-      err = abs_real((xf_to_real(got.weight[v]) - weight[v].hi) +
-                     (xf_to_real(got.weight_lo[v]) - weight[v].lo));
+      tol = pow2(WeightOwnLog2) * abs_real(weight[v].hi) + pow2(WeightTermLog2) * terms[v] +
+          pow2(-1000);
+      sum = dd_add(dd_of(xf_to_real(got.weight[v])), dd_of(xf_to_real(got.weight_lo[v])));
+      sum = dd_add(sum, dd_of(xf_to_real(got.weight_tail[v])));
+      sum = dd_add(sum, dd_neg(weight[v]));
+      err = abs_real(sum.hi);
       if (err / tol > worst_weight) worst_weight = err / tol;
       if (err > tol) begin
         fail($sformatf(
-             "%s: weight %0d %h+%h, expected %e",
+             "%s: weight %0d %h+%h+%h, expected %e",
              h.kind.name(),
              v,
              got.weight[v],
              got.weight_lo[v],
+             got.weight_tail[v],
              weight[v].hi + weight[v].lo
              ));
       end
@@ -1546,7 +1837,16 @@ module tb_krl_geom_features #(
       attr_aniso <= $bits(
           attr_aniso
       )'({
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
       });
       for (int i = 0; i < reads.size(); i++) begin
         rd = reads[i];
@@ -1626,6 +1926,7 @@ module tb_krl_geom_features #(
         // Extra needle maps in the anisotropic builds
         if (EnAniso && $urandom_range(0, 3) == 0) h = gen_hit(Needle);
         else if (EnAniso && $urandom_range(0, 2) == 0) h = gen_hit(FarVertex);
+        else if (EnAniso && $urandom_range(0, 2) == 0) h = gen_hit(EdgeCancel);
         else h = gen_hit(kind_e'($urandom_range(0, NumKinds - 1)));
         // The intake scales the direction before the position phase.
         h.pos.dir = fp32_dir_scale(h.pos.dir);
@@ -1683,6 +1984,10 @@ module tb_krl_geom_features #(
     end
     foreach (status_seen[k]) status_seen[k] = 0;
     foreach (range_checked[k]) range_checked[k] = 0;
+    foreach (edge_level_checked[k]) begin
+      edge_level_checked[k] = 0;
+      edge_level_failed[k]  = 0;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     drive_en <= 1'b1;
@@ -1714,6 +2019,14 @@ module tb_krl_geom_features #(
                needle_checked, worst_needle, worst_needle * 1024.0, needle_skipped);
       $display("  far vertices: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
                far_checked, worst_far, worst_far * 1024.0, far_skipped);
+      $display("  edge directions: %0d compared, worst %.6f (%.3f x 2^-10), %0d left out",
+               edge_checked, worst_edge, worst_edge * 1024.0, edge_skipped);
+      for (int l = 0; l < 50; l++) begin
+        if (edge_level_checked[l] != 0) begin
+          $display("    weight at 2^-%0d of its terms: %0d compared, %0d off", l,
+                   edge_level_checked[l], edge_level_failed[l]);
+        end
+      end
     end
     for (int k = 0; k < NumRangeCases; k++) begin
       $display("  range %-18s %4d hits", range_e'(k), range_checked[k]);
@@ -1726,6 +2039,7 @@ module tb_krl_geom_features #(
     if (EnAniso && (checked[Sliver] == 0 || checked[SliverCase] == 0)) fail("slivers not checked");
     if (EnAniso && needle_checked == 0) fail("needle maps not checked");
     if (EnAniso && (far_checked == 0 || !far_case_shown)) fail("far-vertex triangles not checked");
+    if (EnAniso && (edge_checked == 0 || !edge_case_shown)) fail("edge directions not checked");
     $display("  dispatch: %0d at the earliest cycle, %0d later", earliest_starts, late_starts);
     if (EnCurv) begin
       $display("  q/dir groups: %0d, worst q %.3f ulp; F: %0d, worst %.2e relative, %0d left out",
