@@ -174,12 +174,16 @@ Ready is also held low to make room for hits that waited for a descriptor fill
 or carry an error status. While such hits are ready at the heads of their
 ordering domains, they get at least one dispatch slot in five, unless the other
 hits need those slots to meet the latency limit below. When they have been held
-back that way for 16 cycles in a row, ready is low in the next even cycle, and
-again after 64 more cycles if they are still held back. After 128 cycles in a
-row ready stays low until every such hit at the head of its domain has been
-dispatched, which takes at most 256 cycles. Ready is never held low this way
-while no such hit waits, and hits already accepted keep their latency limit
-while it is low.
+back that way in 2,048 dispatch slots in a row (4,096 cycles), ready stays low
+until every such hit at the head of its domain has been dispatched, which takes
+at most 256 cycles. Ready is never held low this way while no such hit waits,
+and hits already accepted keep their latency limit while it is low. Read
+latencies that vary leave gaps in the R channel in which such hits are served
+long before that. With read latencies uniform over 50 to 200 cycles and at
+least 90% of lookups hitting the descriptor cache, ready is therefore not held
+low for them (*Krump-LOD design*, section Intake and dispatch, gives the
+longest hold-back measured). It is held low where every slot stays taken, for
+example with reads of one fixed latency at one hit every two clocks.
 
 .. csv-table:: ``krl_hit_req_t``
    :header: "Field", "Bits", "Meaning"
@@ -633,7 +637,7 @@ takes 120 cycles returns at most 160 cycles after acceptance.
 
 Every hit is answered within a bound that does not depend on how long other
 hits keep arriving. With the texture unit ready, its response handshake comes
-at most 17,920 cycles after the latest of these events:
+at most 525,824 cycles after the latest of these events:
 
 * its acceptance,
 * its RLAST handshake, if it sends a read,
@@ -641,8 +645,13 @@ at most 17,920 cycles after the latest of these events:
 * the response handshake of the previous hit of its ordering domain.
 
 Nearly all of the bound is the wait of hits that a fill released, or that
-carry an error status, while other hits keep every dispatch slot busy, in the
-worst case with all 128 tags taken by such hits in turn. One of them is
-dispatched at least once every 392 cycles while they wait, and a single such
-hit with no other ahead of it is answered within 648 cycles of the latest of
-the events above.
+carry an error status, while other hits keep every dispatch slot busy (see
+section Hit request). While ready is not held low for them, one of them is
+dispatched after at most 4 slots of other hits and 2,048 held back, and once
+it is held low they have all left within 128 more slots, so one of them leaves
+at least once every 2 × (4 + 2,048 + 128) = 4,360 cycles. In the worst case
+every one of the 128 tags is dispatched ahead of a hit in turn, which gives a
+wait of at most 2 × (4 + 2,048 + 1) × 128 = 525,568 cycles as a ready head.
+The bound adds 256 cycles for the phases before the hit is ready and after its
+dispatch. A single such hit with no other ahead of it is therefore answered
+within 4,616 cycles of the latest of the events above.

@@ -9,15 +9,14 @@
 // to two a cycle. Fill heads wait behind them, round-robin, with one pick after
 // FillShare prompt picks unless the prompt heads are short of slack. With no
 // ready head we take any ready tag from a rotating pointer. A fill share given
-// up GiveUpMax times closes the hit port until no fill head waits, so the
-// prompt heads run out and the share is taken without cutting into their slack.
+// up GiveUpMax times in a row closes the hit port until no fill head waits, so
+// the prompt heads run out and the fill heads leave without cutting into their
+// slack.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
     parameter int unsigned FillShare = 4,
-    parameter int unsigned GiveUpMax = 64,
-    parameter int unsigned PaceEvery = 32,
-    parameter int unsigned PaceAfter = 8,
+    parameter int unsigned GiveUpMax = 2048,
     parameter int unsigned KeyW = 8,
     parameter int unsigned SlackSlots = 3,
     localparam int unsigned TagW = $clog2(NumTags),
@@ -39,7 +38,6 @@ module krl_dispatch #(
     input  logic               report_ready_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o,
-    output logic               pace_o,
     output logic               close_o
 );
 
@@ -99,7 +97,6 @@ module krl_dispatch #(
   logic               fill_share;
   logic               fill_idle;
   logic               fill_given_up;
-  logic               pace_due;
   logic               close_set;
   logic               report_held;
 
@@ -125,7 +122,6 @@ module krl_dispatch #(
   logic [   TagW-1:0] fill_tag;
   logic [ ShareW-1:0] share_q;
   logic [GiveUpW-1:0] given_up_q;
-  logic               pace_q;
   logic               close_q;
   logic               fill_due;
   logic               pick_valid_d;
@@ -361,22 +357,17 @@ module krl_dispatch #(
     end
   end
 
-  // Given-up shares and port pacing
+  // Given-up shares and closing the port
   // At one hit every two clocks every slot is taken, so a share given up
-  // would stay given up for as long as the hits keep coming. Once PaceAfter
-  // picks have given it up, and after every PaceEvery more, we ask the intake
-  // to skip the next accept slot. One read latency later the missing record
-  // leaves a slot free, the prompt heads catch up and the share can be taken.
-  // We wait PaceAfter picks first because gaps in the R channel usually let
-  // the share through by then.
-  //
-  // If the R channel stays busy anyway, the GiveUpMax-th given-up pick closes
-  // the hit port until no fill head is left. Every pick then dispatches a tag
-  // that cannot come back while the port is closed, so within NumTags picks
-  // the prompt heads run out and every fill head leaves. We never force a fill
-  // pick, because that would take a slot a prompt head needs for its latency.
+  // could stay given up for as long as the hits keep coming. With read
+  // latencies that vary, gaps in the R channel let the share through long
+  // before GiveUpMax picks. Where the R channel stays busy in every slot, the
+  // GiveUpMax-th given-up pick in a row closes the hit port until no fill head
+  // is left. Every pick then dispatches a tag that cannot come back while the
+  // port is closed, so within NumTags picks the prompt heads run out and every
+  // fill head leaves. We never force a fill pick, because that would take a
+  // slot a prompt head needs for its latency.
   assign fill_given_up = pick_phase && fill_found && fill_due && !pick_fill;
-  assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == GiveUpW'(PaceAfter);
   assign close_set = fill_given_up && given_up_q == GiveUpW'(GiveUpMax - 1);
 
   // Pick register, pointers and fill share
@@ -390,7 +381,6 @@ module krl_dispatch #(
       fill_ptr_q   <= '0;
       share_q      <= '0;
       given_up_q   <= '0;
-      pace_q       <= 1'b0;
       close_q      <= 1'b0;
     end else begin
       pick_valid_q <= pick_valid_d;
@@ -412,7 +402,6 @@ module krl_dispatch #(
       end else if (fill_given_up && given_up_q != GiveUpW'(GiveUpMax)) begin
         given_up_q <= given_up_q + GiveUpW'(1);
       end
-      pace_q <= fill_given_up && pace_due;
       if (!fill_found) begin
         close_q <= 1'b0;
       end else if (close_set) begin
@@ -423,12 +412,10 @@ module krl_dispatch #(
 
   assign disp_valid_o = pick_valid_q;
   assign disp_tag_o   = pick_tag_q;
-  assign pace_o       = pace_q;
   assign close_o      = close_q;
 
-  if (GiveUpMax == 0 || PaceEvery == 0 || (PaceEvery & (PaceEvery - 1)) != 0 ||
-      PaceEvery > GiveUpMax + 1 || PaceAfter >= PaceEvery) begin : gen_bad_pace
-    $error("krl_dispatch: PaceEvery must be a power of two up to GiveUpMax + 1, above PaceAfter");
+  if (GiveUpMax == 0) begin : gen_bad_give_up
+    $error("krl_dispatch: GiveUpMax must be at least 1");
   end
 
   // Assertions
@@ -526,10 +513,6 @@ module krl_dispatch #(
     given_up_q == GiveUpW'(GiveUpMax) |-> close_q);
   close_set_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_set && fill_found |=> close_o);
-  pace_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_given_up && pace_due |=> pace_o);
-  pace_even_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pace_o |-> !phase_i);
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_phase && fill_found && fill_due && !no_slack |-> pick_fill);

@@ -113,7 +113,6 @@ module krl_intake
   krl_status_e               screen_status;
   logic                      screen_ok;
   logic                      ready_q;
-  logic                      pace;
   logic                      close;
   logic                      accept;
 
@@ -191,9 +190,7 @@ module krl_intake
   assign screen_ok = !status_is_error(screen_status);
 
   // Accept
-  // The dispatcher can ask us to skip one accept slot, when it has given up a
-  // share of the fill class, so that the prompt heads get a free slot later,
-  // or to close the port until the fill class has been served.
+  // The dispatcher can close the port until the fill class has been served.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -202,7 +199,7 @@ module krl_intake
     end
   end
 
-  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !pace && !close;
+  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !close;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
   // Descriptor lookup and attribute read in the accept cycle
@@ -417,7 +414,6 @@ module krl_intake
       .report_ready_i(report_ready),
       .disp_valid_o  (disp_valid_o),
       .disp_tag_o    (disp_tag_o),
-      .pace_o        (pace),
       .close_o       (close)
   );
 

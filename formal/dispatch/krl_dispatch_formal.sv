@@ -16,8 +16,6 @@ module krl_dispatch_formal
 `endif
     localparam int unsigned FillShare = 2,
     localparam int unsigned GiveUpMax = 2,
-    localparam int unsigned PaceEvery = 2,
-    localparam int unsigned PaceAfter = 0,
     localparam int unsigned KeyW = 5,
     localparam int unsigned SlackSlots = 1,
     localparam int unsigned KeyLead = 2,
@@ -48,7 +46,6 @@ module krl_dispatch_formal
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
   logic               disp_valid;
-  logic               pace;
   logic               close;
   logic [   TagW-1:0] disp_tag;
   logic [   KeyW-1:0] slot_q;
@@ -61,8 +58,6 @@ module krl_dispatch_formal
       .MaxHeads  (MaxHeads),
       .FillShare (FillShare),
       .GiveUpMax (GiveUpMax),
-      .PaceEvery (PaceEvery),
-      .PaceAfter (PaceAfter),
       .KeyW      (KeyW),
       .SlackSlots(SlackSlots)
   ) u_dut (
@@ -79,7 +74,6 @@ module krl_dispatch_formal
       .report_ready_i(ready_i[report_tag_i] && !fill_i[report_tag_i]),
       .disp_valid_o  (disp_valid),
       .disp_tag_o    (disp_tag),
-      .pace_o        (pace),
       .close_o       (close)
   );
 
@@ -444,7 +438,7 @@ module krl_dispatch_formal
     head_burst_c :
     cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
     fill_given_up_c :
-    cover property (@(posedge clk_i) rst_ni && pace);
+    cover property (@(posedge clk_i) rst_ni && u_dut.fill_given_up);
     close_c :
     cover property (@(posedge clk_i) rst_ni && close);
     close_fill_c :

@@ -26,9 +26,7 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
-  localparam int GiveUpMax = 64;
-  localparam int PaceEvery = 32;
-  localparam int PaceAfter = 8;
+  localparam int GiveUpMax = 2048;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
   // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
   // cycle after RLAST and the response leaves attr_end + 5 cycles after the
@@ -44,18 +42,22 @@ module tb_krl_intake;
   localparam int StreamFill = 20;
   localparam int LateFills = 8;
   localparam int LateFillCycle = 40;
-  localparam int FillStreamHits = 1400;
+  localparam int FillStreamHits = 2600;
   localparam int FillStreamFill = 100;
-  // Each fill pick waits at most FillShare prompt picks, then gives up its
-  // share PaceAfter times and until the skipped accept slot comes back as a
-  // free slot one read later, plus a few slots for the queue to catch up.
-  localparam int FillStreamSlots = FillShare + PaceAfter + StreamRead / 2 + 4;
-  localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
-  // With the records bunched so that the R channel is busy in every slot, no
-  // skipped slot comes back, and the port closes after GiveUpMax given-up
-  // picks. Every fill head leaves within NumTags picks after that.
-  localparam int BunchedBound = 2 * (FillShare + GiveUpMax + NumTags) + 4;
+  // With fixed reads, or records bunched so that the R channel is busy in
+  // every slot, the prompt heads never catch up and the port closes after
+  // GiveUpMax given-up picks. Every fill head leaves within NumTags picks
+  // after that.
+  localparam int FillStreamBound = 2 * (FillShare + GiveUpMax + NumTags) + 4;
   localparam int CloseMax = 2 * NumTags;
+  // Traffic of the throughput target: reads of 50 to 200 cycles, returned in
+  // order per read ID, and in every block one fill that releases many heads
+  localparam int TargetHits = 12000;
+  localparam int TargetReadMin = 50;
+  localparam int TargetReadMax = 200;
+  localparam int TargetLookup = 3;
+  localparam int TargetWarmup = 1000;
+  localparam int NumReadIds = Cfg.num_attr_ids;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
@@ -293,12 +295,18 @@ module tb_krl_intake;
   int           fill_ptr;
   int           share;
   int           given_up;
-  bit           pace_expected;
+  int           given_up_max;
   bit           port_closed;
   int           closed_len;
   int           closed_len_max;
   int           closings;
   int           bunch_next;
+  int           id_due               [        NumReadIds];
+  int           block_fill_due;
+  int           target_first;
+  int           target_last;
+  int           target_accepts;
+  int           target_fill_wait_max;
   int           fill_stream_wait_max;
   int           fill_stream_picks;
   int           burst_sent;
@@ -330,7 +338,6 @@ module tb_krl_intake;
   int           report_picks;
   int           hold_picks;
   int           fill_deferrals;
-  int           paced_slots;
   int           group_checks;
   int           reset_before_base;
 
@@ -459,6 +466,19 @@ module tb_krl_intake;
     return $urandom_range(low, high);
   endfunction
 
+  // Target tests, named by their block of hits, whose first hits share a fill
+  function automatic bit is_target();
+    return cfg.name inside {"target 340", "target 170", "target 96"};
+  endfunction
+
+  function automatic int target_block();
+    return (cfg.name == "target 340") ? 340 : (cfg.name == "target 170") ? 170 : 96;
+  endfunction
+
+  function automatic int target_shared();
+    return (cfg.name == "target 340") ? 31 : (cfg.name == "target 170") ? 16 : 9;
+  endfunction
+
   function automatic bit is_done(int event_cyc, int now);
     return event_cyc != Never && event_cyc <= now;
   endfunction
@@ -528,11 +548,17 @@ module tb_krl_intake;
     fill_ptr = 0;
     share = 0;
     given_up = 0;
-    pace_expected = 1'b0;
+    given_up_max = 0;
     port_closed = 1'b0;
     closed_len = 0;
     closings = 0;
     bunch_next = Never;
+    foreach (id_due[i]) id_due[i] = 0;
+    block_fill_due = Never;
+    target_first = Never;
+    target_last = Never;
+    target_accepts = 0;
+    target_fill_wait_max = 0;
     fill_stream_wait_max = 0;
     fill_stream_picks = 0;
     burst_sent = 0;
@@ -553,10 +579,11 @@ module tb_krl_intake;
     krl_hit_req_t req;
     req = draw_request();
     if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream",
-                         "fill stream", "bunched stream"}) begin
+                         "fill stream", "bunched stream"} || is_target()) begin
       req.warp   = '0;
       burst_sent = 1;
     end
+    if (is_target()) req.tex_id = '0;
     hit_req_valid <= 1'b1;
     hit_req <= req;
     lookup_ready <= 1'b1;
@@ -595,13 +622,11 @@ module tb_krl_intake;
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
     if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready &&
-        !pace_expected && !port_closed) begin
+        !port_closed) begin
       fail("not ready with a tag free since the last cycle");
     end
-    if (pace_expected && hit_req_ready) fail("ready in a slot skipped for the fill class");
     if (port_closed && hit_req_ready) fail("ready while the port is closed for the fill class");
-    pace_expected = 1'b0;
-    closed_len    = port_closed ? closed_len + 1 : 0;
+    closed_len = port_closed ? closed_len + 1 : 0;
     if (closed_len > closed_len_max) closed_len_max = closed_len;
     if (closed_len > CloseMax) begin
       fail($sformatf("port closed for %0d cycles, over %0d", closed_len, CloseMax));
@@ -650,6 +675,25 @@ module tb_krl_intake;
             hit_req.warp < WarpW'(LateFills)) begin
           desc_pending[$].due = cyc - test_cyc + FillStreamFill;
         end
+        // In the target tests the request's texture field carries the hit's
+        // index. The first hits of each block share one fill, and the others
+        // hit in the cache.
+        if (is_target()) begin
+          int index;
+          index = int'(hit_req.tex_id);
+          desc_pending[$].due = cyc + TargetLookup;
+          if (index % target_block() == 0) begin
+            block_fill_due = cyc + TargetLookup + draw(TargetReadMin, TargetReadMax);
+          end
+          if (index % target_block() < target_shared() && block_fill_due > cyc + TargetLookup) begin
+            desc_pending[$].due = block_fill_due;
+          end
+          if (test_cyc >= TargetWarmup) begin
+            if (target_first == Never) target_first = cyc;
+            target_last = cyc;
+            target_accepts++;
+          end
+        end
         // Every sixth hit of the cached stream waits for a fill
         if (cfg.name == "cached stream" && accepts_test % 6 == 0) begin
           desc_pending[$].due = cyc + StreamFill;
@@ -686,6 +730,15 @@ module tb_krl_intake;
         end
         if (cfg.name == "fill stream" && entry.warp >= WarpW'(LateFills)) begin
           fetch_pending[$].due = cyc + StreamRead;
+        end
+        if (is_target()) begin
+          int read_id;
+          read_id = entry.tag % NumReadIds;
+          fetch_pending[$].due = cyc + draw(TargetReadMin, TargetReadMax);
+          if (fetch_pending[$].due <= id_due[read_id]) begin
+            fetch_pending[$].due = id_due[read_id] + 1;
+          end
+          id_due[read_id] = fetch_pending[$].due;
         end
         // Bunched records come one every two clocks from the first one on,
         // whatever gaps the accepts have
@@ -834,6 +887,13 @@ module tb_krl_intake;
       end
       if (cfg.name inside {"fill stream", "bunched stream"} && tm[t].fill) begin
         check_fill_stream_pick(t);
+      end
+      if (is_target() && tm[t].fill) begin
+        int last_event;
+        last_event = tm[t].pos_cyc;
+        if (tm[t].rec_cyc > last_event) last_event = tm[t].rec_cyc;
+        if (tm[t].desc_cyc > last_event) last_event = tm[t].desc_cyc;
+        if (cyc - last_event > target_fill_wait_max) target_fill_wait_max = cyc - last_event;
       end
     end
 
@@ -988,12 +1048,9 @@ module tb_krl_intake;
       if (prompt_pick && share < FillShare) share++;
       if (give_up) begin
         fill_deferrals++;
-        if ((given_up & (PaceEvery - 1)) == PaceAfter) begin
-          pace_expected = 1'b1;
-          paced_slots++;
-        end
         if (given_up == GiveUpMax - 1) close_set = 1'b1;
         if (given_up != GiveUpMax) given_up++;
+        if (given_up > given_up_max) given_up_max = given_up;
       end
       if (prompt_pick && tm[pick].ok &&
           cfg.name inside {"screened stream", "cached stream", "fill stream", "bunched stream"})
@@ -1083,10 +1140,6 @@ module tb_krl_intake;
     end
   endtask
 
-  function automatic int fill_stream_bound();
-    return (cfg.name == "bunched stream") ? BunchedBound : FillStreamBound;
-  endfunction
-
   // In the fill stream a head released by the fill must leave within a bound
   // that does not grow with the stream
   task automatic check_fill_stream_pick(int t);
@@ -1094,10 +1147,9 @@ module tb_krl_intake;
     waited = cyc - tm[t].desc_cyc;
     fill_stream_picks++;
     if (waited > fill_stream_wait_max) fill_stream_wait_max = waited;
-    if (waited > fill_stream_bound()) begin
+    if (waited > FillStreamBound) begin
       fail($sformatf(
-           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, fill_stream_bound()
-           ));
+           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, FillStreamBound));
     end
   endtask
 
@@ -1154,6 +1206,14 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= stream_hits;
         hit_req <= req;
         if (burst_sent <= stream_hits) burst_sent++;
+      end else if (is_target()) begin
+        krl_hit_req_t req;
+        req = draw_request();
+        req.warp = WarpW'(burst_sent % NumWarps);
+        req.tex_id = TexIdW'(burst_sent);
+        hit_req_valid <= burst_sent < TargetHits;
+        hit_req <= req;
+        if (burst_sent < TargetHits) burst_sent++;
       end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
@@ -1168,8 +1228,8 @@ module tb_krl_intake;
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
-          !(cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream",
-                             "bunched stream"} &&
+          !((cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream",
+                              "bunched stream"} || is_target()) &&
             attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
@@ -1343,14 +1403,19 @@ module tb_krl_intake;
     tests.push_back('{"cached stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"late stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, SlackSlots, SlackSlots,
                     2, 6, 0});
-    tests.push_back('{"fill stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
-    tests.push_back('{"bunched stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"fill stream", 6000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"bunched stream", 6000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 340", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 170", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 96", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
     hold_picks = 0;
     fill_deferrals = 0;
-    paced_slots = 0;
     closed_len_max = 0;
     group_checks = 0;
     reset_before_base = 0;
@@ -1385,15 +1450,27 @@ module tb_krl_intake;
             "  cached head left %0d cycles after its record, latest pick %0d slots after a key",
             stream_wait, stream_age_max);
       end
-      if (cfg.name == "bunched stream" && closings == 0) fail("the port never closed");
+      if (cfg.name inside {"fill stream", "bunched stream"} && closings == 0) begin
+        fail("the port never closed");
+      end
       if (cfg.name inside {"fill stream", "bunched stream"}) begin
         if (fill_stream_picks != LateFills) begin
           fail($sformatf("%0d of %0d fill heads left", fill_stream_picks, LateFills));
         end
         $display("  fill heads left at most %0d cycles after their fill, bound %0d",
-                 fill_stream_wait_max, fill_stream_bound());
+                 fill_stream_wait_max, FillStreamBound);
         $display("  port closed %0d times", closings);
         $display("  latest prompt pick %0d slots after a key", stream_age_max);
+      end
+      if (is_target()) begin
+        real rate;
+        rate = real'(target_accepts - 1) / real'(target_last - target_first);
+        $display("  rate %.4f over %0d cycles, fill shares given up at most %0d in a row", rate,
+                 target_last - target_first, given_up_max);
+        $display("  fill-class dispatch at most %0d cycles after the hit's latest event",
+                 target_fill_wait_max);
+        if (closings != 0) fail($sformatf("the port closed %0d times", closings));
+        if (rate < 0.499) fail($sformatf("rate %.4f below one hit every two clocks", rate));
       end
     end
 
@@ -1412,8 +1489,7 @@ module tb_krl_intake;
              any_wait_max);
     $display("report picks %0d, held report picks %0d, fill picks given up %0d", report_picks,
              hold_picks, fill_deferrals);
-    $display("accept slots skipped for the fill class %0d, longest closing %0d cycles",
-             paced_slots, closed_len_max);
+    $display("longest closing of the port %0d cycles", closed_len_max);
     $display("group reads checked %0d", group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
