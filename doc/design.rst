@@ -115,11 +115,13 @@ Intake and dispatch
 ===================
 
 The intake accepts a hit on an even cycle when a tag is free, the
-descriptor cache can take a lookup and the dispatcher has not closed the port
-(see below). Screening is combinational, so the lookup and the attribute read
-request leave in the accept cycle itself, and ARVALID rises one cycle later.
-The warp-list append follows one cycle after acceptance and the position phase
-starts on the next even cycle, two cycles after acceptance. A hit that fails screening sends no read and no lookup. Its record
+descriptor cache can take a lookup and the dispatcher has neither asked for
+the slot to be skipped nor closed the port (see below). Screening is
+combinational, so the lookup and the attribute read request leave in the
+accept cycle itself, and ARVALID rises one cycle later. The warp-list append
+follows one cycle after acceptance and the position phase starts on the next
+even cycle, two cycles after acceptance. A hit that fails screening sends no
+read and no lookup. Its record
 and descriptor count as done from the start, so it still flows through both
 phases and keeps its place in its warp.
 
@@ -209,41 +211,68 @@ therefore take it only when the candidate with the earliest key has at least
 one slot to spare (S minus the slots since its key) for each candidate present.
 Otherwise the share is given up for that pick and stays due. While hits are
 accepted one every two clocks nearly every slot is taken, so the prompt heads
-catch up only in the slots that the R channel leaves empty. With read
-latencies spread over 50 to 200 cycles such gaps come often. For example, when
-one fill releases 31 heads in every block of 340 hits, ``make unit`` sees at
-most 240 shares given up in a row (intake testbench, default build, test
-``target 340``), and every accept slot is used.
+catch up only in the slots that the R channel leaves empty. Whether such gaps
+come depends on the reads, and the intake tells the dispatcher which case it is
+in by the number of tags in use (from acceptance until the reorder buffer
+returns the tag). By Little's law that number is the accept rate times the
+mean tag life, so at one hit every two clocks it is half the mean tag life in
+cycles.
 
-Where the R channel stays busy in every slot, as with reads of one fixed
-latency or with records that the memory bunches, the prompt heads never catch
-up. When a share has been given up 2,048 times in a row (``GiveUpMax``, 4,096
-cycles) the dispatcher therefore closes the port. The intake holds
-``hit_req_ready_o`` low until no fill head is left, and the dispatcher goes on
-picking by the same rules. Every pick now dispatches a tag, because a fill head
-is always there to be picked when no prompt head is, and no tag dispatched
-while the port is closed can come back before it opens. After at most one pick
-per tag (128 picks, 256 cycles) no prompt head is left and every fill head has
-gone, and the port opens again at the accept slot after the last fill head is
-dispatched. ``GiveUpMax`` is more than four times the longest run of given-up
-shares seen with read latencies of 50 to 200 cycles, so the port does not close
-under that traffic and no accept slot is lost. A fill pick is never forced, so a
-prompt head under the latency limit never loses a slot it needs, whether the
-port is open or closed.
+With read latencies spread over 50 to 200 cycles a tag lives for its read plus
+the fixed phases, so well over half the tags are in use, and the spread of the
+reads leaves gaps in the R channel in which the fill class is served. For
+example, when one fill releases 31 heads in every block of 340 hits,
+``make unit`` (intake testbench, test ``target 340``) sees at most 49 shares
+given up in a row, 113 to 118 tags in use at every count that could skip a
+slot, and no accept slot lost.
+
+A stream of short reads holds few tags. ``make unit`` sees 26 to 32 tags in
+use with 2-cycle reads (test ``late stream``) and 52 to 58 with 60-cycle reads
+(test ``fill stream``) when a share could skip a slot. There the records can
+fill every slot of the R channel. While fewer than 64 tags are in use (half of
+them), the dispatcher therefore has the intake hold ``hit_req_ready_o`` low in
+the next accept slot once a share has been given up 8 times (``PaceAfter``),
+and again after every further 32 (``PaceEvery``). One read latency later a
+record is missing from the R channel, the oldest prompt head is picked with no
+new one behind it, and the share can be taken. With so few tags in use the
+skipped slot comes back within one short read.
+
+A skipped slot does not always come back. The memory can bunch records, so
+that the R channel stays busy in every slot whatever the accepts do. When a
+share has been given up 64 times in a row (``GiveUpFew``, 128 cycles) while
+fewer than 64 tags are in use, or 2,048 times in a row (``GiveUpMax``, 4,096
+cycles) however many are in use, the dispatcher therefore closes the port. The
+intake holds ``hit_req_ready_o`` low until no fill head is left, and the
+dispatcher goes on picking by the same rules. Every pick now dispatches a tag,
+because a fill head is always there to be picked when no prompt head is, and
+no tag dispatched while the port is closed can come back before it opens.
+After at most one pick per tag (128 picks, 256 cycles) no prompt head is left
+and every fill head has gone, and the port opens again at the accept slot
+after the last fill head is dispatched. We close early with few tags in use
+because there a skipped slot that does not come back only drains the memory's
+backlog, and the shorter reads that follow can put two keys in one slot, where
+a prompt head can miss its slack. ``GiveUpMax`` bounds the wait
+where the reads are long, and ``make unit`` sees runs of at most 49 given-up
+shares there. A fill pick is never forced, so a prompt head under the latency
+limit never loses a slot it needs, whether the port is open or closed.
 
 For example, let warps 24 to 31 wait on one fill while warps 0 to 23 send
 cached hits with 60-cycle reads every even cycle. Every record makes a prompt
-head that is picked in its own slot. When the fill releases the eight heads,
-the first two shares are taken, which leaves the queue two heads deep, and the
-third is given up. No slot of the R channel is ever empty, so the share is
-given up 2,048 times, the port closes, and the 30 or so hits still waiting for
-their reads are dispatched first, one per slot, followed by the released
-heads. Each of them waits a little over 4,096 cycles however long the stream
-lasts, and the port is closed for a little more than one read latency. If a
-fill instead releases the heads of warps 0 to 30 together, which takes 62
-cycles to dispatch, and warp 31 gets the RLAST of a hit whose descriptor was
-cached a few cycles later, that head takes the next pick, ahead of every fill
-head still waiting.
+head that is picked in its own slot, and about 55 tags are in use. When the
+fill releases the eight heads, the first two shares are taken, which leaves
+the queue two heads deep, and the third is given up. After 8 picks the intake
+skips one accept slot, a slot without a record follows 60 cycles later, and
+the share is taken at the next pick. Each released head therefore waits about
+one read latency rather than for as long as the stream lasts, and the stream
+loses one accepted hit for each of them. If the memory instead returns the
+records one every two clocks with no gap, the first released head has its
+share given up 64 times, the port closes, and the 30 or so hits still waiting
+for their reads are dispatched first, one per slot, followed by the eight
+released heads. The port is then closed for a little more than one read
+latency. If a fill instead releases the heads of warps 0 to 30 together, which
+takes 62 cycles to dispatch, and warp 31 gets the RLAST of a hit whose
+descriptor was cached a few cycles later, that head takes the next pick, ahead
+of every fill head still waiting.
 
 Each cycle the two new prompt heads with the lowest and highest tag enter the
 queue. When the queue, the hold and the report head are empty the pick takes
@@ -261,7 +290,7 @@ the head. The RTL asserts the following waits of a ready head, counted in
 cycles from the first cycle it is a ready head to its dispatch, with H the
 number of warps (32) and T the number of tags (128). A fill head sees at most
 T picks of other fill heads. While the port is open every ``FillShare`` +
-``GiveUpMax`` picks hold one fill pick, and once it is closed at most T picks
+``GiveUpMax`` picks hold one fill pick, whatever the tags in use, and once it is closed at most T picks
 are left. A fill head with no other fill head ahead of it therefore leaves
 within 2 × (``FillShare`` + ``GiveUpMax`` + T) = 4,360 cycles. The fill bound
 holds only because the intake keeps the port closed, so the dispatcher's formal

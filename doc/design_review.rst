@@ -365,11 +365,13 @@ fourth lay in the first fix of row 35. Each changed the design as below.
        released heads were answered only after the stream ended, the last
        8,139 cycles after its acceptance. The wait grew with the stream.
      - high
-     - The dispatcher counts the fill shares given up in a row. After 8 and
-       after 40 the intake skips one accept slot, so that one read latency
-       later a pick slot comes free and the share is taken. After 64 the
-       intake closes the hit port until no fill head is left. No fill pick is
-       forced. Every hit is answered within 17,920 cycles of its latest event
+     - The dispatcher counts the fill shares given up in a row. While fewer
+       than 64 tags are in use, the intake skips one accept slot after 8 and
+       after every further 32, so that one read latency later a pick slot
+       comes free and the share is taken. After 64 with fewer than 64 tags in
+       use, or after 2,048 in any case, the intake closes the hit port until
+       no fill head is left. No fill pick is forced. Every hit is answered
+       within 525,824 cycles of its latest event
        (*Krump-LOD interface*, section Latency), and the dispatch proof takes
        the intake's closed port as an assumption.
      - Top-level tests ``fill_stream`` (6,000 and 12,000 cycles of stream,

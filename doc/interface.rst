@@ -173,17 +173,28 @@ low while no tag is free or while the descriptor cache cannot take a lookup.
 Ready is also held low to make room for hits that waited for a descriptor fill
 or carry an error status. While such hits are ready at the heads of their
 ordering domains, they get at least one dispatch slot in five, unless the other
-hits need those slots to meet the latency limit below. When they have been held
-back that way in 2,048 dispatch slots in a row (4,096 cycles), ready stays low
-until every such hit at the head of its domain has been dispatched, which takes
-at most 256 cycles. Ready is never held low this way while no such hit waits,
-and hits already accepted keep their latency limit while it is low. Read
-latencies that vary leave gaps in the R channel in which such hits are served
-long before that. With read latencies uniform over 50 to 200 cycles and at
-least 90% of lookups hitting the descriptor cache, ready is therefore not held
-low for them (*Krump-LOD design*, section Intake and dispatch, gives the
-longest hold-back measured). It is held low where every slot stays taken, for
-example with reads of one fixed latency at one hit every two clocks.
+hits need those slots to meet the latency limit below. How soon ready is held
+low for them depends on the number of tags in use, that is, of hits accepted
+whose responses have not yet entered the response queue, which holds at most
+three. Each rule below counts the tags in use in the dispatch slot that
+completes its run:
+
+* When they have been held back for 16 cycles in a row, and again after every
+  further 64 cycles, ready is low in the next even cycle if fewer than 64 tags
+  are in use.
+* When they have been held back for at least 128 cycles in a row and fewer
+  than 64 tags are in use, or for 4,096 cycles in a row (2,048 dispatch slots)
+  however many are in use, ready stays low until every such hit at the head
+  of its domain has been dispatched, which takes at most 256 cycles.
+
+Ready is never held low this way while no such hit waits, and hits already
+accepted keep their latency limit while it is low. At one hit every two clocks
+the number of tags in use is half the mean time in cycles from acceptance to
+the response queue. With read latencies uniform over 50 to 200 cycles more than
+64 tags are in use while hits keep arriving, and the gaps that such reads leave
+in the R channel serve the held-back hits, so ready is not held low for them.
+Reads of one short latency keep fewer tags in use, and there ready is held low
+for single slots.
 
 .. csv-table:: ``krl_hit_req_t``
    :header: "Field", "Bits", "Meaning"

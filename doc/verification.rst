@@ -341,7 +341,7 @@ run as for any other test.
        and the fill 100 cycles after its AR, with every ready high. Every hit
        must be answered and match the model, and every stream hit that the
        latency limit covers must meet it. Each released head must be
-       answered within ``FillWaitLimit`` (17,920 cycles) of its acceptance,
+       answered within ``FillWaitLimit`` (525,824 cycles) of its acceptance,
        the bound that *Krump-LOD interface* (section Latency) gives every
        hit. Acceptance is the earliest of the events that the interface
        counts from, so the test counts at least as many cycles as the
@@ -709,18 +709,18 @@ Unit testbenches
        rule (even cycles only, with a free tag and the lookup ready, low in the
        first cycle after reset, in each accept slot that the model's given-up
        fill shares skip and while the model's port is closed, which must not
-       last over 256 cycles), the attribute request, warp append,
+       last over 256 cycles, with the model counting the tags in use), the attribute request, warp append,
        position-phase outputs, and every cycle's dispatch against a model of
        the pick rule with its two classes of warp heads, the keys, the hold,
        the fill share, the given-up count, the closed port and the rotating
        pointers. Position results, records and descriptors arrive in varied
-       orders over fourteen settings, each started by a reset, most under
+       orders over seventeen settings, each started by a reset, most under
        traffic. A tag that becomes ready alone must be dispatched within
        three cycles. In the ninth setting one fill releases
        the heads of warps 0 to 30 together, and the RLAST of warp 31's hit,
        whose descriptor hit, comes six cycles later. That head must leave
        within three cycles of its record, with at least 27 released heads
-       still waiting. The last five settings send a hit every even cycle and
+       still waiting. Settings ten to fourteen send a hit every even cycle and
        give the fetch one record every two cycles. In the first two, warp 0
        sends a hit with a cached descriptor and a 60-cycle read, and warps 1
        to 31 follow. In the first the stream hits fail screening, and warp 0's
@@ -731,16 +731,25 @@ Unit testbenches
        third the heads of warps 0 to 7 wait for a fill while warps 8 to 31
        stream hits whose position reports come S slots late. In the fourth
        the heads of warps 0 to 7 wait for a fill of 100 cycles while warps 8
-       to 31 send 1,400 cached hits with 60-cycle reads. Every released head
-       must leave within 2 × 8 × (``FillShare`` + ``PaceAfter`` + 30 + 4) =
-       736 cycles of its fill, which allows each head its share, the picks
-       given up before the skipped slot, 30 more while that slot comes back
-       and four for the queue, and every prompt pick must stay within its
-       slack. The fifth repeats the fourth with the records bunched, one every
-       two cycles from the first one on whatever the accepts skip, so no
-       skipped slot comes back. The port must close, every released head must
-       leave within 2 × (``FillShare`` + ``GiveUpMax`` + 128) + 4 = 396 cycles
-       of its fill, and every prompt pick must again stay within its slack.
+       to 31 send 2,600 cached hits with 60-cycle reads. An accept slot must
+       be skipped, every released head must leave within
+       2 × 8 × (``FillShare`` + ``PaceAfter`` + 30 + 4) = 736 cycles of its
+       fill, which allows each head its share, the picks given up before the
+       skipped slot, 30 more while that slot comes back and four for the
+       queue, and every prompt pick must stay within its slack. The fifth
+       repeats the fourth with the records bunched, one every two cycles from
+       the first one on whatever the accepts skip, so no skipped slot comes
+       back. A slot must be skipped and the port must close, every released
+       head must leave within 2 × (``FillShare`` + ``GiveUpFew`` + 128) + 4 =
+       396 cycles of its fill, and every prompt pick must again stay within
+       its slack. The last three settings offer 12,000 hits, one every even
+       cycle, from warps 0 to 31 in turn, with reads of 50 to 200 cycles
+       returned in order per read ID. In every block of 340, 170 or 96 hits
+       the first 31, 16 or 9 share one fill, and the others hit in the cache.
+       No accept slot may be skipped or closed while a hit is offered, and the
+       rate from cycle 1,000 on must be at least 0.499 hits per clock. The
+       run prints, for each setting, the tags in use whenever a given-up share
+       could skip a slot.
        The run must show held report heads and fill picks given up. The waits
        of warp heads and other tags are printed, not checked.
    * - ``attr_fetch``
@@ -1031,7 +1040,9 @@ the constraints are not vacuous.
        head outside the fill class is dispatched within two cycles per
        possible ready head, plus two for each fill pick that may come between,
        one per ``FillShare`` picks, with report and held picks counted. The
-       proofs set ``FillShare`` to 2 and ``GiveUpMax`` to 2, so this is 4
+       proofs set ``FillShare`` to 2, ``GiveUpMax`` to 2 and ``GiveUpFew`` to
+       1, and leave the input that says whether few tags are in use free, so
+       skipped slots and the early close come at any time. This is 4
        cycles with the 2 warps of the formal configuration and 10 cycles in a
        second run that allows 4 ready heads. A fill head is dispatched within
        2 × (``FillShare`` + ``GiveUpMax`` + 1) × T cycles for T tags, 40

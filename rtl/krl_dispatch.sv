@@ -8,15 +8,19 @@
 // a report head held from an earlier pick. Other new heads enter the queue, up
 // to two a cycle. Fill heads wait behind them, round-robin, with one pick after
 // FillShare prompt picks unless the prompt heads are short of slack. With no
-// ready head we take any ready tag from a rotating pointer. A fill share given
-// up GiveUpMax times in a row closes the hit port until no fill head waits, so
+// ready head we take any ready tag from a rotating pointer. While few tags are
+// in use, given-up fill shares make the hit port skip an accept slot now and
+// then, and GiveUpFew of them in a row close it until no fill head waits, so
 // the prompt heads run out and the fill heads leave without cutting into their
-// slack.
+// slack. GiveUpMax given-up shares in a row close it whatever the tags do.
 module krl_dispatch #(
     parameter int unsigned NumTags = 128,
     parameter int unsigned MaxHeads = NumTags,
     parameter int unsigned FillShare = 4,
     parameter int unsigned GiveUpMax = 2048,
+    parameter int unsigned GiveUpFew = 64,
+    parameter int unsigned PaceEvery = 32,
+    parameter int unsigned PaceAfter = 8,
     parameter int unsigned KeyW = 8,
     parameter int unsigned SlackSlots = 3,
     localparam int unsigned TagW = $clog2(NumTags),
@@ -36,8 +40,10 @@ module krl_dispatch #(
     input  logic               report_valid_i,
     input  logic [   TagW-1:0] report_tag_i,
     input  logic               report_ready_i,
+    input  logic               few_tags_i,
     output logic               disp_valid_o,
     output logic [   TagW-1:0] disp_tag_o,
+    output logic               pace_o,
     output logic               close_o
 );
 
@@ -97,6 +103,7 @@ module krl_dispatch #(
   logic               fill_share;
   logic               fill_idle;
   logic               fill_given_up;
+  logic               pace_due;
   logic               close_set;
   logic               report_held;
 
@@ -122,6 +129,7 @@ module krl_dispatch #(
   logic [   TagW-1:0] fill_tag;
   logic [ ShareW-1:0] share_q;
   logic [GiveUpW-1:0] given_up_q;
+  logic               pace_q;
   logic               close_q;
   logic               fill_due;
   logic               pick_valid_d;
@@ -357,18 +365,26 @@ module krl_dispatch #(
     end
   end
 
-  // Given-up shares and closing the port
-  // At one hit every two clocks every slot is taken, so a share given up
-  // could stay given up for as long as the hits keep coming. With read
-  // latencies that vary, gaps in the R channel let the share through long
-  // before GiveUpMax picks. Where the R channel stays busy in every slot, the
-  // GiveUpMax-th given-up pick in a row closes the hit port until no fill head
-  // is left. Every pick then dispatches a tag that cannot come back while the
-  // port is closed, so within NumTags picks the prompt heads run out and every
-  // fill head leaves. We never force a fill pick, because that would take a
-  // slot a prompt head needs for its latency.
+  // Given-up shares and port pacing
+  // At one hit every two clocks nearly every slot is taken, so a share given
+  // up could stay given up for as long as the hits keep coming. Once PaceAfter
+  // picks have given it up, and after every PaceEvery more, we ask the intake
+  // to skip the next accept slot, but only while few_tags_i says few tags are
+  // in use. One read latency later the missing record leaves a slot free, the
+  // prompt heads catch up and the share can be taken. With many tags in use
+  // the reads are long, their gaps in the R channel serve the share, and a
+  // skipped slot would only cost the sustained rate.
+  //
+  // If the R channel stays busy anyway, the GiveUpFew-th given-up pick in a
+  // row while few tags are in use, or the GiveUpMax-th in any case, closes the
+  // hit port until no fill head is left. Every pick then dispatches a tag
+  // that cannot come back while the port is closed, so within NumTags picks
+  // the prompt heads run out and every fill head leaves. We never force a fill
+  // pick, because that would take a slot a prompt head needs for its latency.
   assign fill_given_up = pick_phase && fill_found && fill_due && !pick_fill;
-  assign close_set = fill_given_up && given_up_q == GiveUpW'(GiveUpMax - 1);
+  assign pace_due = (given_up_q & GiveUpW'(PaceEvery - 1)) == GiveUpW'(PaceAfter);
+  assign close_set = fill_given_up && (given_up_q == GiveUpW'(GiveUpMax - 1) ||
+      (few_tags_i && given_up_q >= GiveUpW'(GiveUpFew - 1)));
 
   // Pick register, pointers and fill share
   // The share count only runs while a fill head waits, so a fill head that
@@ -381,6 +397,7 @@ module krl_dispatch #(
       fill_ptr_q   <= '0;
       share_q      <= '0;
       given_up_q   <= '0;
+      pace_q       <= 1'b0;
       close_q      <= 1'b0;
     end else begin
       pick_valid_q <= pick_valid_d;
@@ -402,6 +419,7 @@ module krl_dispatch #(
       end else if (fill_given_up && given_up_q != GiveUpW'(GiveUpMax)) begin
         given_up_q <= given_up_q + GiveUpW'(1);
       end
+      pace_q <= fill_given_up && pace_due && few_tags_i;
       if (!fill_found) begin
         close_q <= 1'b0;
       end else if (close_set) begin
@@ -412,10 +430,13 @@ module krl_dispatch #(
 
   assign disp_valid_o = pick_valid_q;
   assign disp_tag_o   = pick_tag_q;
+  assign pace_o       = pace_q;
   assign close_o      = close_q;
 
-  if (GiveUpMax == 0) begin : gen_bad_give_up
-    $error("krl_dispatch: GiveUpMax must be at least 1");
+  if (GiveUpFew == 0 || GiveUpFew > GiveUpMax || PaceEvery == 0 ||
+      (PaceEvery & (PaceEvery - 1)) != 0 || PaceEvery > GiveUpMax + 1 ||
+      PaceAfter >= PaceEvery) begin : gen_bad_pace
+    $error("krl_dispatch: GiveUpFew, PaceEvery or PaceAfter out of range");
   end
 
   // Assertions
@@ -513,6 +534,13 @@ module krl_dispatch #(
     given_up_q == GiveUpW'(GiveUpMax) |-> close_q);
   close_set_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_set && fill_found |=> close_o);
+  pace_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_given_up && pace_due && few_tags_i |=> pace_o);
+  pace_allowed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pace_o |-> $past(few_tags_i));
+  pace_even_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pace_o |-> !phase_i);
   fill_share_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_phase && fill_found && fill_due && !no_slack |-> pick_fill);

@@ -106,6 +106,11 @@ module krl_intake
   );
   localparam int unsigned LineLast = slot_for(0, LastRead);
 
+  // Port held low for the fill class by single slots, and after a short run,
+  // only below this many tags in use
+  localparam int unsigned FewTags = NumTags / 2;
+  localparam int unsigned InUseW = $clog2(NumTags + 1);
+
   logic                      tag_avail;
   logic        [   TagW-1:0] new_tag;
   krl_pos_in_t               raw_pos;
@@ -113,8 +118,11 @@ module krl_intake
   krl_status_e               screen_status;
   logic                      screen_ok;
   logic                      ready_q;
+  logic                      pace;
   logic                      close;
   logic                      accept;
+  logic        [ InUseW-1:0] in_use_q;
+  logic                      few_tags;
 
   logic                      append_valid_q;
   logic                      pos_valid_q;
@@ -190,7 +198,9 @@ module krl_intake
   assign screen_ok = !status_is_error(screen_status);
 
   // Accept
-  // The dispatcher can close the port until the fill class has been served.
+  // The dispatcher can ask us to skip one accept slot, when it has given up a
+  // share of the fill class, so that the prompt heads get a free slot later,
+  // or to close the port until the fill class has been served.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -199,7 +209,7 @@ module krl_intake
     end
   end
 
-  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !close;
+  assign hit_req_ready_o = ready_q && !phase_i && tag_avail && lookup_ready_i && !pace && !close;
   assign accept = hit_req_valid_i && hit_req_ready_o;
 
   // Descriptor lookup and attribute read in the accept cycle
@@ -394,6 +404,22 @@ module krl_intake
     end
   end
 
+  // Tags in use
+  // The dispatcher skips accept slots and closes the port early only while
+  // fewer than half the tags are in use. At one hit every two clocks that
+  // means a short mean tag life, so short reads, where a skipped slot soon
+  // frees a dispatch slot. Long reads fill more than half the tags and leave
+  // gaps in the R channel that serve the fill class.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+    end else begin
+      in_use_q <= in_use_q + InUseW'(accept) - InUseW'(free_valid_i);
+    end
+  end
+
+  assign few_tags = in_use_q < InUseW'(FewTags);
+
   // Dispatch pick
   krl_dispatch #(
       .NumTags   (NumTags),
@@ -412,8 +438,10 @@ module krl_intake
       .report_valid_i(report_valid_q),
       .report_tag_i  (report_tag_q),
       .report_ready_i(report_ready),
+      .few_tags_i    (few_tags),
       .disp_valid_o  (disp_valid_o),
       .disp_tag_o    (disp_tag_o),
+      .pace_o        (pace),
       .close_o       (close)
   );
 
@@ -621,6 +649,8 @@ module krl_intake
   free_allocated_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     free_valid_i |-> allocated_q[free_tag_i] && dispatched_q[free_tag_i]);
+  in_use_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_use_q) == $countones(allocated_q));
   attr_done_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     attr_done_valid_i |-> waiting[attr_done_tag_i] && !rec_done_q[attr_done_tag_i]);

@@ -471,9 +471,9 @@ localparam int unsigned FillStreamStart = 40;
 localparam int unsigned FillStreamFill = 100;
 localparam logic [TexIdW-1:0] FillStreamColdTex = 16'd200;
 
-// Every hit is answered within 17,920 cycles of its latest event (*Krump-LOD interface*,
+// Every hit is answered within 525,824 cycles of its latest event (*Krump-LOD interface*,
 // section Latency). We count from acceptance, which comes before the fill that releases the head.
-localparam longint unsigned FillWaitLimit = 17920;
+localparam longint unsigned FillWaitLimit = 525824;
 
 // A longer stream may add this much to the worst fill-head wait, for the phase of the stream
 localparam longint unsigned FillStreamSlack = 32;

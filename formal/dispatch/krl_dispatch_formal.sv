@@ -16,6 +16,9 @@ module krl_dispatch_formal
 `endif
     localparam int unsigned FillShare = 2,
     localparam int unsigned GiveUpMax = 2,
+    localparam int unsigned GiveUpFew = 1,
+    localparam int unsigned PaceEvery = 2,
+    localparam int unsigned PaceAfter = 0,
     localparam int unsigned KeyW = 5,
     localparam int unsigned SlackSlots = 1,
     localparam int unsigned KeyLead = 2,
@@ -29,6 +32,7 @@ module krl_dispatch_formal
     input logic [NumTags-1:0] fill_i,
     input logic               report_valid_i,
     input logic [   TagW-1:0] report_tag_i,
+    input logic               few_tags_i,
     input logic [NumTags-1:0] key_now_i
 );
 
@@ -46,6 +50,7 @@ module krl_dispatch_formal
   localparam int unsigned WaitW = $clog2(FillWaitMax + 2);
 
   logic               disp_valid;
+  logic               pace;
   logic               close;
   logic [   TagW-1:0] disp_tag;
   logic [   KeyW-1:0] slot_q;
@@ -58,6 +63,9 @@ module krl_dispatch_formal
       .MaxHeads  (MaxHeads),
       .FillShare (FillShare),
       .GiveUpMax (GiveUpMax),
+      .GiveUpFew (GiveUpFew),
+      .PaceEvery (PaceEvery),
+      .PaceAfter (PaceAfter),
       .KeyW      (KeyW),
       .SlackSlots(SlackSlots)
   ) u_dut (
@@ -72,8 +80,10 @@ module krl_dispatch_formal
       .report_valid_i(report_valid_i),
       .report_tag_i  (report_tag_i),
       .report_ready_i(ready_i[report_tag_i] && !fill_i[report_tag_i]),
+      .few_tags_i    (few_tags_i),
       .disp_valid_o  (disp_valid),
       .disp_tag_o    (disp_tag),
+      .pace_o        (pace),
       .close_o       (close)
   );
 
@@ -439,6 +449,11 @@ module krl_dispatch_formal
     cover property (@(posedge clk_i) rst_ni && $countones(u_dut.new_heads) > 2);
     fill_given_up_c :
     cover property (@(posedge clk_i) rst_ni && u_dut.fill_given_up);
+    pace_c :
+    cover property (@(posedge clk_i) rst_ni && pace);
+    pace_held_c :
+    cover property (@(posedge clk_i)
+      rst_ni && u_dut.fill_given_up && u_dut.pace_due && !few_tags_i);
     close_c :
     cover property (@(posedge clk_i) rst_ni && close);
     close_fill_c :

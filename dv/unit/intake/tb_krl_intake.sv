@@ -27,6 +27,10 @@ module tb_krl_intake;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
   localparam int GiveUpMax = 2048;
+  localparam int GiveUpFew = 64;
+  localparam int PaceEvery = 32;
+  localparam int PaceAfter = 8;
+  localparam int FewTags = NumTags / 2;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
   // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
   // cycle after RLAST and the response leaves attr_end + 5 cycles after the
@@ -44,11 +48,16 @@ module tb_krl_intake;
   localparam int LateFillCycle = 40;
   localparam int FillStreamHits = 2600;
   localparam int FillStreamFill = 100;
-  // With fixed reads, or records bunched so that the R channel is busy in
-  // every slot, the prompt heads never catch up and the port closes after
-  // GiveUpMax given-up picks. Every fill head leaves within NumTags picks
+  // Each fill pick waits at most FillShare prompt picks, then gives up its
+  // share PaceAfter times and until the skipped accept slot comes back as a
+  // free slot one read later, plus a few slots for the queue to catch up.
+  localparam int FillStreamSlots = FillShare + PaceAfter + StreamRead / 2 + 4;
+  localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
+  // With the records bunched so that the R channel is busy in every slot, no
+  // skipped slot comes back, and with few tags in use the port closes after
+  // GiveUpFew given-up picks. Every fill head leaves within NumTags picks
   // after that.
-  localparam int FillStreamBound = 2 * (FillShare + GiveUpMax + NumTags) + 4;
+  localparam int BunchedBound = 2 * (FillShare + GiveUpFew + NumTags) + 4;
   localparam int CloseMax = 2 * NumTags;
   // Traffic of the throughput target: reads of 50 to 200 cycles, returned in
   // order per read ID, and in every block one fill that releases many heads
@@ -296,6 +305,13 @@ module tb_krl_intake;
   int           share;
   int           given_up;
   int           given_up_max;
+  bit           pace_expected;
+  int           in_use_prev;
+  int           pace_chances;
+  int           paced_test;
+  int           lost_slots;
+  int           chance_in_use_min;
+  int           chance_in_use_max;
   bit           port_closed;
   int           closed_len;
   int           closed_len_max;
@@ -338,6 +354,7 @@ module tb_krl_intake;
   int           report_picks;
   int           hold_picks;
   int           fill_deferrals;
+  int           paced_slots;
   int           group_checks;
   int           reset_before_base;
 
@@ -549,6 +566,13 @@ module tb_krl_intake;
     share = 0;
     given_up = 0;
     given_up_max = 0;
+    pace_expected = 1'b0;
+    in_use_prev = 0;
+    pace_chances = 0;
+    paced_test = 0;
+    lost_slots = 0;
+    chance_in_use_min = NumTags;
+    chance_in_use_max = 0;
     port_closed = 1'b0;
     closed_len = 0;
     closings = 0;
@@ -608,6 +632,7 @@ module tb_krl_intake;
     int t;
 
     accept = hit_req_valid && hit_req_ready;
+    in_use_prev = NumTags - free_count;
 
     // Free, which the allocator may hand out again in the same cycle
     if (free_valid) begin
@@ -622,11 +647,14 @@ module tb_krl_intake;
     if (hit_req_ready && phase) fail("ready on an odd cycle");
     if (hit_req_ready && free_count == 0) fail("ready with no free tag");
     if (!phase && !first_after_reset && lookup_ready && free_count_prev > 0 && !hit_req_ready &&
-        !port_closed) begin
+        !pace_expected && !port_closed) begin
       fail("not ready with a tag free since the last cycle");
     end
+    if (pace_expected && hit_req_ready) fail("ready in a slot skipped for the fill class");
     if (port_closed && hit_req_ready) fail("ready while the port is closed for the fill class");
-    closed_len = port_closed ? closed_len + 1 : 0;
+    if (!phase && hit_req_valid && (pace_expected || port_closed)) lost_slots++;
+    pace_expected = 1'b0;
+    closed_len    = port_closed ? closed_len + 1 : 0;
     if (closed_len > closed_len_max) closed_len_max = closed_len;
     if (closed_len > CloseMax) begin
       fail($sformatf("port closed for %0d cycles, over %0d", closed_len, CloseMax));
@@ -1048,7 +1076,20 @@ module tb_krl_intake;
       if (prompt_pick && share < FillShare) share++;
       if (give_up) begin
         fill_deferrals++;
-        if (given_up == GiveUpMax - 1) close_set = 1'b1;
+        // Skip the next accept slot only while few tags are in use
+        if ((given_up & (PaceEvery - 1)) == PaceAfter) begin
+          pace_chances++;
+          if (in_use_prev < chance_in_use_min) chance_in_use_min = in_use_prev;
+          if (in_use_prev > chance_in_use_max) chance_in_use_max = in_use_prev;
+          if (in_use_prev < FewTags) begin
+            pace_expected = 1'b1;
+            paced_slots++;
+            paced_test++;
+          end
+        end
+        if (given_up == GiveUpMax - 1 || (in_use_prev < FewTags && given_up >= GiveUpFew - 1)) begin
+          close_set = 1'b1;
+        end
         if (given_up != GiveUpMax) given_up++;
         if (given_up > given_up_max) given_up_max = given_up;
       end
@@ -1140,6 +1181,10 @@ module tb_krl_intake;
     end
   endtask
 
+  function automatic int fill_stream_bound();
+    return (cfg.name == "bunched stream") ? BunchedBound : FillStreamBound;
+  endfunction
+
   // In the fill stream a head released by the fill must leave within a bound
   // that does not grow with the stream
   task automatic check_fill_stream_pick(int t);
@@ -1147,9 +1192,10 @@ module tb_krl_intake;
     waited = cyc - tm[t].desc_cyc;
     fill_stream_picks++;
     if (waited > fill_stream_wait_max) fill_stream_wait_max = waited;
-    if (waited > FillStreamBound) begin
+    if (waited > fill_stream_bound()) begin
       fail($sformatf(
-           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, FillStreamBound));
+           "fill head %0d left %0d cycles after its fill, over %0d", t, waited, fill_stream_bound()
+           ));
     end
   endtask
 
@@ -1416,6 +1462,7 @@ module tb_krl_intake;
     report_picks = 0;
     hold_picks = 0;
     fill_deferrals = 0;
+    paced_slots = 0;
     closed_len_max = 0;
     group_checks = 0;
     reset_before_base = 0;
@@ -1450,17 +1497,22 @@ module tb_krl_intake;
             "  cached head left %0d cycles after its record, latest pick %0d slots after a key",
             stream_wait, stream_age_max);
       end
-      if (cfg.name inside {"fill stream", "bunched stream"} && closings == 0) begin
-        fail("the port never closed");
+      if (cfg.name == "bunched stream" && closings == 0) fail("the port never closed");
+      if (cfg.name inside {"fill stream", "bunched stream"} && paced_test == 0) begin
+        fail("no accept slot skipped for the fill class");
       end
       if (cfg.name inside {"fill stream", "bunched stream"}) begin
         if (fill_stream_picks != LateFills) begin
           fail($sformatf("%0d of %0d fill heads left", fill_stream_picks, LateFills));
         end
         $display("  fill heads left at most %0d cycles after their fill, bound %0d",
-                 fill_stream_wait_max, FillStreamBound);
-        $display("  port closed %0d times", closings);
+                 fill_stream_wait_max, fill_stream_bound());
+        $display("  port closed %0d times, %0d accept slots skipped", closings, paced_test);
         $display("  latest prompt pick %0d slots after a key", stream_age_max);
+      end
+      if (pace_chances != 0) begin
+        $display("  %0d chances to skip a slot, %0d to %0d tags in use at them, %0d skipped",
+                 pace_chances, chance_in_use_min, chance_in_use_max, paced_test);
       end
       if (is_target()) begin
         real rate;
@@ -1469,7 +1521,10 @@ module tb_krl_intake;
                  target_last - target_first, given_up_max);
         $display("  fill-class dispatch at most %0d cycles after the hit's latest event",
                  target_fill_wait_max);
-        if (closings != 0) fail($sformatf("the port closed %0d times", closings));
+        $display("  accept slots skipped or closed with a hit waiting %0d", lost_slots);
+        if (lost_slots != 0) begin
+          fail($sformatf("%0d accept slots lost for the fill class", lost_slots));
+        end
         if (rate < 0.499) fail($sformatf("rate %.4f below one hit every two clocks", rate));
       end
     end
@@ -1489,7 +1544,8 @@ module tb_krl_intake;
              any_wait_max);
     $display("report picks %0d, held report picks %0d, fill picks given up %0d", report_picks,
              hold_picks, fill_deferrals);
-    $display("longest closing of the port %0d cycles", closed_len_max);
+    $display("accept slots skipped for the fill class %0d, longest closing %0d cycles",
+             paced_slots, closed_len_max);
     $display("group reads checked %0d", group_checks);
     $display("resets between dispatch and base write %0d", reset_before_base);
     if (accepts < 1000 || idle_samples == 0) fail("too little traffic");
