@@ -26,9 +26,11 @@ module tb_krl_intake;
   localparam int OutputDelay = 4;
   localparam int RetireAfter = Sched.attr_end + 5;
   localparam int FillShare = 4;
-  localparam int GiveUpMax = 64;
+  localparam int GiveUpMax = 2048;
+  localparam int GiveUpFew = 64;
   localparam int PaceEvery = 32;
   localparam int PaceAfter = 8;
+  localparam int FewTags = NumTags / 2;
   // Latest pick under the latency limit, 40 cycles plus the read latency from
   // the cycle after acceptance, so 39 cycles after RLAST: the record is in one
   // cycle after RLAST and the response leaves attr_end + 5 cycles after the
@@ -44,7 +46,7 @@ module tb_krl_intake;
   localparam int StreamFill = 20;
   localparam int LateFills = 8;
   localparam int LateFillCycle = 40;
-  localparam int FillStreamHits = 1400;
+  localparam int FillStreamHits = 2600;
   localparam int FillStreamFill = 100;
   // Each fill pick waits at most FillShare prompt picks, then gives up its
   // share PaceAfter times and until the skipped accept slot comes back as a
@@ -52,10 +54,19 @@ module tb_krl_intake;
   localparam int FillStreamSlots = FillShare + PaceAfter + StreamRead / 2 + 4;
   localparam int FillStreamBound = 2 * LateFills * FillStreamSlots;
   // With the records bunched so that the R channel is busy in every slot, no
-  // skipped slot comes back, and the port closes after GiveUpMax given-up
-  // picks. Every fill head leaves within NumTags picks after that.
-  localparam int BunchedBound = 2 * (FillShare + GiveUpMax + NumTags) + 4;
+  // skipped slot comes back, and with few tags in use the port closes after
+  // GiveUpFew given-up picks. Every fill head leaves within NumTags picks
+  // after that.
+  localparam int BunchedBound = 2 * (FillShare + GiveUpFew + NumTags) + 4;
   localparam int CloseMax = 2 * NumTags;
+  // Traffic of the throughput target: reads of 50 to 200 cycles, returned in
+  // order per read ID, and in every block one fill that releases many heads
+  localparam int TargetHits = 12000;
+  localparam int TargetReadMin = 50;
+  localparam int TargetReadMax = 200;
+  localparam int TargetLookup = 3;
+  localparam int TargetWarmup = 1000;
+  localparam int NumReadIds = Cfg.num_attr_ids;
   localparam fp32_t QuietNan = 32'h7fc0_0000;
 
   localparam logic [30:0] MagInf = 31'h7f80_0000;
@@ -293,12 +304,25 @@ module tb_krl_intake;
   int           fill_ptr;
   int           share;
   int           given_up;
+  int           given_up_max;
   bit           pace_expected;
+  int           in_use_prev;
+  int           pace_chances;
+  int           paced_test;
+  int           lost_slots;
+  int           chance_in_use_min;
+  int           chance_in_use_max;
   bit           port_closed;
   int           closed_len;
   int           closed_len_max;
   int           closings;
   int           bunch_next;
+  int           id_due               [        NumReadIds];
+  int           block_fill_due;
+  int           target_first;
+  int           target_last;
+  int           target_accepts;
+  int           target_fill_wait_max;
   int           fill_stream_wait_max;
   int           fill_stream_picks;
   int           burst_sent;
@@ -459,6 +483,19 @@ module tb_krl_intake;
     return $urandom_range(low, high);
   endfunction
 
+  // Target tests, named by their block of hits, whose first hits share a fill
+  function automatic bit is_target();
+    return cfg.name inside {"target 340", "target 170", "target 96"};
+  endfunction
+
+  function automatic int target_block();
+    return (cfg.name == "target 340") ? 340 : (cfg.name == "target 170") ? 170 : 96;
+  endfunction
+
+  function automatic int target_shared();
+    return (cfg.name == "target 340") ? 31 : (cfg.name == "target 170") ? 16 : 9;
+  endfunction
+
   function automatic bit is_done(int event_cyc, int now);
     return event_cyc != Never && event_cyc <= now;
   endfunction
@@ -528,11 +565,24 @@ module tb_krl_intake;
     fill_ptr = 0;
     share = 0;
     given_up = 0;
+    given_up_max = 0;
     pace_expected = 1'b0;
+    in_use_prev = 0;
+    pace_chances = 0;
+    paced_test = 0;
+    lost_slots = 0;
+    chance_in_use_min = NumTags;
+    chance_in_use_max = 0;
     port_closed = 1'b0;
     closed_len = 0;
     closings = 0;
     bunch_next = Never;
+    foreach (id_due[i]) id_due[i] = 0;
+    block_fill_due = Never;
+    target_first = Never;
+    target_last = Never;
+    target_accepts = 0;
+    target_fill_wait_max = 0;
     fill_stream_wait_max = 0;
     fill_stream_picks = 0;
     burst_sent = 0;
@@ -553,10 +603,11 @@ module tb_krl_intake;
     krl_hit_req_t req;
     req = draw_request();
     if (cfg.name inside {"fill burst", "screened stream", "cached stream", "late stream",
-                         "fill stream", "bunched stream"}) begin
+                         "fill stream", "bunched stream"} || is_target()) begin
       req.warp   = '0;
       burst_sent = 1;
     end
+    if (is_target()) req.tex_id = '0;
     hit_req_valid <= 1'b1;
     hit_req <= req;
     lookup_ready <= 1'b1;
@@ -581,6 +632,7 @@ module tb_krl_intake;
     int t;
 
     accept = hit_req_valid && hit_req_ready;
+    in_use_prev = NumTags - free_count;
 
     // Free, which the allocator may hand out again in the same cycle
     if (free_valid) begin
@@ -600,6 +652,7 @@ module tb_krl_intake;
     end
     if (pace_expected && hit_req_ready) fail("ready in a slot skipped for the fill class");
     if (port_closed && hit_req_ready) fail("ready while the port is closed for the fill class");
+    if (!phase && hit_req_valid && (pace_expected || port_closed)) lost_slots++;
     pace_expected = 1'b0;
     closed_len    = port_closed ? closed_len + 1 : 0;
     if (closed_len > closed_len_max) closed_len_max = closed_len;
@@ -650,6 +703,25 @@ module tb_krl_intake;
             hit_req.warp < WarpW'(LateFills)) begin
           desc_pending[$].due = cyc - test_cyc + FillStreamFill;
         end
+        // In the target tests the request's texture field carries the hit's
+        // index. The first hits of each block share one fill, and the others
+        // hit in the cache.
+        if (is_target()) begin
+          int index;
+          index = int'(hit_req.tex_id);
+          desc_pending[$].due = cyc + TargetLookup;
+          if (index % target_block() == 0) begin
+            block_fill_due = cyc + TargetLookup + draw(TargetReadMin, TargetReadMax);
+          end
+          if (index % target_block() < target_shared() && block_fill_due > cyc + TargetLookup) begin
+            desc_pending[$].due = block_fill_due;
+          end
+          if (test_cyc >= TargetWarmup) begin
+            if (target_first == Never) target_first = cyc;
+            target_last = cyc;
+            target_accepts++;
+          end
+        end
         // Every sixth hit of the cached stream waits for a fill
         if (cfg.name == "cached stream" && accepts_test % 6 == 0) begin
           desc_pending[$].due = cyc + StreamFill;
@@ -686,6 +758,15 @@ module tb_krl_intake;
         end
         if (cfg.name == "fill stream" && entry.warp >= WarpW'(LateFills)) begin
           fetch_pending[$].due = cyc + StreamRead;
+        end
+        if (is_target()) begin
+          int read_id;
+          read_id = entry.tag % NumReadIds;
+          fetch_pending[$].due = cyc + draw(TargetReadMin, TargetReadMax);
+          if (fetch_pending[$].due <= id_due[read_id]) begin
+            fetch_pending[$].due = id_due[read_id] + 1;
+          end
+          id_due[read_id] = fetch_pending[$].due;
         end
         // Bunched records come one every two clocks from the first one on,
         // whatever gaps the accepts have
@@ -834,6 +915,13 @@ module tb_krl_intake;
       end
       if (cfg.name inside {"fill stream", "bunched stream"} && tm[t].fill) begin
         check_fill_stream_pick(t);
+      end
+      if (is_target() && tm[t].fill) begin
+        int last_event;
+        last_event = tm[t].pos_cyc;
+        if (tm[t].rec_cyc > last_event) last_event = tm[t].rec_cyc;
+        if (tm[t].desc_cyc > last_event) last_event = tm[t].desc_cyc;
+        if (cyc - last_event > target_fill_wait_max) target_fill_wait_max = cyc - last_event;
       end
     end
 
@@ -988,12 +1076,22 @@ module tb_krl_intake;
       if (prompt_pick && share < FillShare) share++;
       if (give_up) begin
         fill_deferrals++;
+        // Skip the next accept slot only while few tags are in use
         if ((given_up & (PaceEvery - 1)) == PaceAfter) begin
-          pace_expected = 1'b1;
-          paced_slots++;
+          pace_chances++;
+          if (in_use_prev < chance_in_use_min) chance_in_use_min = in_use_prev;
+          if (in_use_prev > chance_in_use_max) chance_in_use_max = in_use_prev;
+          if (in_use_prev < FewTags) begin
+            pace_expected = 1'b1;
+            paced_slots++;
+            paced_test++;
+          end
         end
-        if (given_up == GiveUpMax - 1) close_set = 1'b1;
+        if (given_up == GiveUpMax - 1 || (in_use_prev < FewTags && given_up >= GiveUpFew - 1)) begin
+          close_set = 1'b1;
+        end
         if (given_up != GiveUpMax) given_up++;
+        if (given_up > given_up_max) given_up_max = given_up;
       end
       if (prompt_pick && tm[pick].ok &&
           cfg.name inside {"screened stream", "cached stream", "fill stream", "bunched stream"})
@@ -1154,6 +1252,14 @@ module tb_krl_intake;
         hit_req_valid <= burst_sent <= stream_hits;
         hit_req <= req;
         if (burst_sent <= stream_hits) burst_sent++;
+      end else if (is_target()) begin
+        krl_hit_req_t req;
+        req = draw_request();
+        req.warp = WarpW'(burst_sent % NumWarps);
+        req.tex_id = TexIdW'(burst_sent);
+        hit_req_valid <= burst_sent < TargetHits;
+        hit_req <= req;
+        if (burst_sent < TargetHits) burst_sent++;
       end else if (test_cyc < cfg.cycles && draw(0, 99) < cfg.valid_pct) begin
         hit_req_valid <= 1'b1;
         hit_req <= draw_request();
@@ -1168,8 +1274,8 @@ module tb_krl_intake;
     index = Never;
     foreach (fetch_pending[i]) begin
       if (fetch_pending[i].due <= cyc + 1 &&
-          !(cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream",
-                             "bunched stream"} &&
+          !((cfg.name inside {"screened stream", "cached stream", "late stream", "fill stream",
+                              "bunched stream"} || is_target()) &&
             attr_done_valid) &&
           (index == Never || fetch_pending[i].due < fetch_pending[index].due)) begin
         index = i;
@@ -1343,8 +1449,14 @@ module tb_krl_intake;
     tests.push_back('{"cached stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
     tests.push_back('{"late stream", 400, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, SlackSlots, SlackSlots,
                     2, 6, 0});
-    tests.push_back('{"fill stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
-    tests.push_back('{"bunched stream", 3000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"fill stream", 6000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"bunched stream", 6000, 1, 100, 100, 0, 2, 2, 0, 1, 3, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 340", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 170", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
+    tests.push_back('{"target 96", 2 * TargetHits + 200, 1, 100, 100, 0, TargetReadMin,
+                    TargetReadMax, 0, TargetLookup, TargetLookup, 0, 0, 0, 2, 6, 0});
 
     errors = 0;
     report_picks = 0;
@@ -1386,14 +1498,34 @@ module tb_krl_intake;
             stream_wait, stream_age_max);
       end
       if (cfg.name == "bunched stream" && closings == 0) fail("the port never closed");
+      if (cfg.name inside {"fill stream", "bunched stream"} && paced_test == 0) begin
+        fail("no accept slot skipped for the fill class");
+      end
       if (cfg.name inside {"fill stream", "bunched stream"}) begin
         if (fill_stream_picks != LateFills) begin
           fail($sformatf("%0d of %0d fill heads left", fill_stream_picks, LateFills));
         end
         $display("  fill heads left at most %0d cycles after their fill, bound %0d",
                  fill_stream_wait_max, fill_stream_bound());
-        $display("  port closed %0d times", closings);
+        $display("  port closed %0d times, %0d accept slots skipped", closings, paced_test);
         $display("  latest prompt pick %0d slots after a key", stream_age_max);
+      end
+      if (pace_chances != 0) begin
+        $display("  %0d chances to skip a slot, %0d to %0d tags in use at them, %0d skipped",
+                 pace_chances, chance_in_use_min, chance_in_use_max, paced_test);
+      end
+      if (is_target()) begin
+        real rate;
+        rate = real'(target_accepts - 1) / real'(target_last - target_first);
+        $display("  rate %.4f over %0d cycles, fill shares given up at most %0d in a row", rate,
+                 target_last - target_first, given_up_max);
+        $display("  fill-class dispatch at most %0d cycles after the hit's latest event",
+                 target_fill_wait_max);
+        $display("  accept slots skipped or closed with a hit waiting %0d", lost_slots);
+        if (lost_slots != 0) begin
+          fail($sformatf("%0d accept slots lost for the fill class", lost_slots));
+        end
+        if (rate < 0.499) fail($sformatf("rate %.4f below one hit every two clocks", rate));
       end
     end
 
