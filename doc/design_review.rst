@@ -422,6 +422,37 @@ fourth lay in the first fix of row 35. Each changed the design as below.
      - The intake unit test's bunched stream (the port closes, every
        released head leaves within 396 cycles of its fill and every prompt
        pick within its slack), the closed-port assertion ``close_len_a``.
+   * - 39
+     - The pacing of row 35 and the close of row 38 act on a count of
+       given-up shares alone. Under the target's own traffic (reads uniform
+       over 50 to 200 cycles, one hit every two clocks, fills that release up
+       to 31 heads at once) runs of up to 325 given-up shares are normal and
+       end by themselves, so the port skipped and closed accept slots there
+       and the rate fell to 0.489 hits per clock.
+     - high
+     - Pacing and the early close act only while fewer than 64 tags are in
+       use, which at one hit every two clocks means a mean tag life under
+       128 cycles, far below what the target's reads give. A close after
+       2,048 given-up shares in a row bounds the wait in every case
+       (*Krump-LOD interface*, section Latency).
+     - Top-level test ``throughput_fills`` in both builds (0.5000 and no
+       refused slot with a tag free), the intake unit test's three target
+       streams, ``latency_stream`` and ``fill_stream`` (pacing still serves
+       the released heads of short fixed reads).
+   * - 40
+     - The vertex weights were formed from s = d × g and c held to 48 bits.
+       Where d projected runs along an edge, the weight of the opposite
+       vertex cancels to 2^-41 to 2^-46 of its terms and kept a few bits, so
+       the axis missed 2^-10 by up to 0.005 where float64 was within 2^-12.
+     - high
+     - s and c are held to 72 bits (``HasTail``), and a second-order sum per
+       weight joins the axis group as a third word, so each weight is within
+       2^-48 of itself plus 1.75·2^-70 of its terms. The axis group grows to
+       315 bits (15 register files in the intake) and the image sum to 12
+       terms. The schedule is unchanged.
+     - Top-level test ``axis_edge`` (the failing hit and 288 drawn hits with
+       a weight at 2^-36 to 2^-44 of its terms), the geometry feature bench's
+       edge-direction family, the operator bench's tail checks.
 
 Texture sampler
 ===============
