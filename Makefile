@@ -6,7 +6,10 @@ SHELL := bash
 export TMPDIR := /tmp
 
 # Verilator objects go through ccache. Paths under the repository are hashed relative to the
-# working folder, so the mutants' copies of the tree hit the entries of the first build.
+# working folder, so the mutants' copies of the tree hit the entries of the first build. The
+# unit testbenches are built with one object per generated file (--output-groups 0), because
+# Verilator otherwise joins the generated files into as many objects as there are build jobs,
+# and a mutated line would then recompile about half of its bench.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 endif
@@ -38,9 +41,15 @@ ci:
 
 ci-coverage: ci-test
 
+# Lint and elaboration are short jobs that no other stage waits for, so they run at a lower
+# priority and leave the cores to the long chains of the tests and the proofs. The tests and
+# the mutant rows keep theirs, because they run under time-outs.
+CI_NICE_lint := 10
+CI_NICE_elab := 10
+
 ci-%:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) $* || status=$$?; \
+	nice -n $(or $(CI_NICE_$*),0) $(MAKE) --no-print-directory BUILD=$(BUILD) $* || status=$$?; \
 	echo "ci: $* from $$((start - $(CI_START))) s to $$(($$(date +%s) - $(CI_START))) s, exit status $$status"; \
 	exit $$status
 

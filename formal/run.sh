@@ -10,9 +10,10 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 
 # unit task: prove tasks are full proofs, bmc tasks are bounded, cover tasks show reachability
-proofs="tag_alloc prove
+# The dispatch proof takes longest by far, so it starts first.
+proofs="dispatch prove
+tag_alloc prove
 tag_alloc cover
-dispatch prove
 dispatch cover
 dispatch prove_heads4
 dispatch cover_heads4

@@ -23,7 +23,7 @@ build() {
   shift 2
   mkdir -p "$out/$name"
   verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} --Mdir "$out/$name" \
-    -o sim --top-module "$top" "$@" >"$out/$name/build.log" 2>&1 || {
+    --output-groups 0 -o sim --top-module "$top" "$@" >"$out/$name/build.log" 2>&1 || {
     cat "$out/$name/build.log"
     echo "FAIL build"
     return 1

@@ -14,7 +14,7 @@ rtl="rtl/krl_pkg.sv rtl/krl_fp_lzc.sv rtl/krl_fp_two_diff.sv rtl/krl_fp_sop_term
   dv/cover/krl_fp_cover_binds.sv"
 features="rtl/krl_sfu_table.sv rtl/krl_sfu_lane.sv rtl/krl_oct_decode.sv rtl/krl_curvature.sv
   rtl/krl_major_axis.sv rtl/krl_geom_pos.sv rtl/krl_geom_attr.sv rtl/krl_cone_update.sv"
-flags="--binary --timing --assert -O2 -Wno-fatal +incdir+dv/cover -j ${BUILD_JOBS:-2} ${COVERAGE_FLAGS:-}"
+flags="--binary --timing --assert -O2 -Wno-fatal +incdir+dv/cover -j ${BUILD_JOBS:-2} --output-groups 0 ${COVERAGE_FLAGS:-}"
 
 build_base() {
   verilator $flags -CFLAGS -O1 -Mdir "$out/obj" --top-module tb_krl_geom \

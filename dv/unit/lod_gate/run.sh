@@ -11,7 +11,7 @@ for file in krl_pkg.sv macros/fakeregfile_64x64.sv macros/fakeregfile_128x64.sv 
   rtl+=("rtl/$file")
 done
 verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -CFLAGS -O1 -Wno-fatal \
-  --top-module tb_krl_lod_gate -Mdir "$out/obj" "${rtl[@]}" \
+  --output-groups 0 --top-module tb_krl_lod_gate -Mdir "$out/obj" "${rtl[@]}" \
   dv/unit/lod_gate/tb_krl_lod_gate.sv >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"
   echo "FAIL build"

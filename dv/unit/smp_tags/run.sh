@@ -27,6 +27,7 @@ status=0
 for build in $builds; do
   IFS=: read -r name lines ways depth <<<"$build"
   if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+    --output-groups 0 \
     --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_smp_tags \
     -GLines="$lines" -GWays="$ways" -GDepth="$depth" "${files[@]}" >"$out/$name.build.log" 2>&1; then
     tail -40 "$out/$name.build.log"
