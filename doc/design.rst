@@ -471,7 +471,7 @@ The outputs follow from the exact sum E:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - Case
      - ``res_o``
