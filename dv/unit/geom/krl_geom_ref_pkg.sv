@@ -177,6 +177,10 @@ package krl_geom_ref_pkg;
     return x < 0.0 ? -x : x;
   endfunction
 
+  function automatic real max_real(real a, real b);
+    return a > b ? a : b;
+  endfunction
+
   function automatic real log2_real(real x);
     return $ln(abs_real(x)) / $ln(2.0);
   endfunction

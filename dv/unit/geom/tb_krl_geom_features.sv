@@ -1268,6 +1268,23 @@ module tb_krl_geom_features #(
     av  = dv1 * b1 + dv2 * b2;
   endfunction
 
+  // Unit double-double direction and the float64 evaluation's distance from it, or 0 when
+  // either has no direction
+  function automatic bit axis_reference(hit_t h, output real eu, output real ev,
+                                        output real float64_err);
+    real elen, fu, fv, flen;
+    axis_triple(h, 1'b0, eu, ev);
+    axis_float64(h, fu, fv);
+    elen = $sqrt(eu * eu + ev * ev);
+    flen = $sqrt(fu * fu + fv * fv);
+    float64_err = 0.0;
+    if (elen == 0.0 || flen == 0.0 || elen > pow2(1000) || flen > pow2(1000)) return 1'b0;
+    eu = eu / elen;
+    ev = ev / elen;
+    float64_err = max_real(abs_real(fu / flen - eu), abs_real(fv / flen - ev));
+    return 1'b1;
+  endfunction
+
   int far_checked = 0, far_skipped = 0;
   bit  far_case_shown = 1'b0;
   real worst_far = 0.0;
@@ -1276,20 +1293,12 @@ module tb_krl_geom_features #(
   // of the interface's formula is within 2^-12 of it, which is where the interface holds the
   // axis to its bound
   task automatic check_far(hit_t h, real got_u, real got_v);
-    real eu, ev, elen, fu, fv, flen, err;
-    axis_triple(h, 1'b0, eu, ev);
-    axis_float64(h, fu, fv);
-    elen = $sqrt(eu * eu + ev * ev);
-    flen = $sqrt(fu * fu + fv * fv);
-    if (elen == 0.0 || flen == 0.0 || elen > pow2(1000) || flen > pow2(1000)) begin
+    real eu, ev, err;
+    if (!axis_reference(h, eu, ev, err)) begin
       far_skipped++;
       if (h.kind == FarVertexCase) fail("far-vertex case: no reference");
       return;
     end
-    eu  = eu / elen;
-    ev  = ev / elen;
-    err = abs_real(fu / flen - eu);
-    if (abs_real(fv / flen - ev) > err) err = abs_real(fv / flen - ev);
     if (h.kind == FarVertexCase && !far_case_shown) begin
       far_case_shown = 1'b1;
       $display("  far-vertex case: axis (%f, %f), exact (%f, %f), float64 off by %e", got_u, got_v,
@@ -1304,8 +1313,7 @@ module tb_krl_geom_features #(
       return;
     end
     far_checked++;
-    err = abs_real(got_u - eu);
-    if (abs_real(got_v - ev) > err) err = abs_real(got_v - ev);
+    err = max_real(abs_real(got_u - eu), abs_real(got_v - ev));
     if (err > worst_far) worst_far = err;
     if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
     if (err > AxisTol) begin
@@ -1348,14 +1356,14 @@ module tb_krl_geom_features #(
 
   // Nearest double of x * 2^-scale_log2, from its top 62 bits
   function automatic real wide_to_real(wide_t x, int scale_log2);
-    wide_t magnitude;
+    wide_t  magnitude;
     longint top;
     int length, shift;
     magnitude = x < 0 ? -x : x;
     length = wide_length(magnitude);
     if (length == 0) return 0.0;
     shift = length > 62 ? length - 62 : 0;
-    top = longint'(magnitude >>> shift);
+    top   = longint'(magnitude >>> shift);
     return (x < 0 ? -1.0 : 1.0) * real'(top) * pow2(shift - scale_log2);
   endfunction
 
@@ -1399,8 +1407,8 @@ module tb_krl_geom_features #(
     weight.lo = wide_to_real(exact - wide_of_real(weight.hi, 4 * FpScaleLog2), 4 * FpScaleLog2);
     terms = 0.0;
     for (int k = 0; k < 3; k++) begin
-      terms += abs_real(
-          wide_to_real(side[k], 2 * FpScaleLog2) * wide_to_real(c[k], 2 * FpScaleLog2));
+      terms +=
+          abs_real(wide_to_real(side[k], 2 * FpScaleLog2) * wide_to_real(c[k], 2 * FpScaleLog2));
     end
   endfunction
 
@@ -1408,22 +1416,14 @@ module tb_krl_geom_features #(
   // direction wherever float64 is within 2^-12 of it, with the count by the cancellation of the
   // weight of the vertex opposite that edge
   task automatic check_edge(hit_t h, real got_u, real got_v);
-    real eu, ev, elen, fu, fv, flen, err, terms;
+    real eu, ev, err, terms;
     dd_t weight;
     int  level;
-    axis_triple(h, 1'b0, eu, ev);
-    axis_float64(h, fu, fv);
-    elen = $sqrt(eu * eu + ev * ev);
-    flen = $sqrt(fu * fu + fv * fv);
-    if (elen == 0.0 || flen == 0.0) begin
+    if (!axis_reference(h, eu, ev, err)) begin
       edge_skipped++;
       if (h.kind == EdgeCase) fail("edge case: no reference");
       return;
     end
-    eu  = eu / elen;
-    ev  = ev / elen;
-    err = abs_real(fu / flen - eu);
-    if (abs_real(fv / flen - ev) > err) err = abs_real(fv / flen - ev);
     if (h.kind == EdgeCase && !edge_case_shown) begin
       edge_case_shown = 1'b1;
       $display("  edge case: axis (%f, %f), exact (%f, %f), float64 off by %e", got_u, got_v, eu,
@@ -1443,8 +1443,7 @@ module tb_krl_geom_features #(
     if (level < 0) level = 0;
     edge_checked++;
     edge_level_checked[level]++;
-    err = abs_real(got_u - eu);
-    if (abs_real(got_v - ev) > err) err = abs_real(got_v - ev);
+    err = max_real(abs_real(got_u - eu), abs_real(got_v - ev));
     if (err > worst_edge) worst_edge = err;
     if (err > worst_axis_kind[h.kind]) worst_axis_kind[h.kind] = err;
     if (err > AxisTol) begin
