@@ -718,11 +718,11 @@ within 201 − P cycles and returns its tag in the cycle after.
 The bound is far below the measured rates because the count lets every other
 tag go first, in the dispatcher and in the reorder buffer. The specification
 gives no tighter wait for a ready tag that is not its warp's head, and the
-wait bound of a fill-class head (17,664 cycles) is far looser than this count,
+wait bound of a fill-class head (525,568 cycles) is far looser than this count,
 so we use neither. The count also takes the hit port to be ready whenever a
 tag is free. It therefore leaves out the accept slots that the dispatcher has
 the intake skip, and the cycles in which it has the port closed, while a
-fill-class head is held back. The bound needs reads that end within 200
+fill-class head is held back and fewer than 64 tags are in use. The bound needs reads that end within 200
 cycles, which the testbench memory does not keep to, so its runs do not test
 it. With the worst read of the runs (330 cycles, so R = 333) the same count
 gives 126 / 1043 = 0.121, and every run stays well above that and above 126
