@@ -1270,7 +1270,7 @@ module tb_krl_geom_features #(
 
   // Unit double-double direction and the float64 evaluation's distance from it, or 0 when
   // either has no direction
-  function automatic bit axis_reference(hit_t h, output real eu, output real ev,
+  function automatic bit unit_reference(hit_t h, output real eu, output real ev,
                                         output real float64_err);
     real elen, fu, fv, flen;
     axis_triple(h, 1'b0, eu, ev);
@@ -1294,7 +1294,7 @@ module tb_krl_geom_features #(
   // axis to its bound
   task automatic check_far(hit_t h, real got_u, real got_v);
     real eu, ev, err;
-    if (!axis_reference(h, eu, ev, err)) begin
+    if (!unit_reference(h, eu, ev, err)) begin
       far_skipped++;
       if (h.kind == FarVertexCase) fail("far-vertex case: no reference");
       return;
@@ -1419,7 +1419,7 @@ module tb_krl_geom_features #(
     real eu, ev, err, terms;
     dd_t weight;
     int  level;
-    if (!axis_reference(h, eu, ev, err)) begin
+    if (!unit_reference(h, eu, ev, err)) begin
       edge_skipped++;
       if (h.kind == EdgeCase) fail("edge case: no reference");
       return;
