@@ -172,7 +172,11 @@ class Rows:
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
-    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
+    # A geometry bench's copy takes about 5 GB to build, and make ci builds the tests beside
+    # the mutants, so we run one copy per 10 GB of memory at most
+    memory_gb = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") // 2**30
+    default_jobs = max(1, min(os.cpu_count() // 2, memory_gb // 10))
+    parser.add_argument("--jobs", type=int, default=default_jobs)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_intermixed_args()
     out = Path(args.out).resolve()
