@@ -32,7 +32,7 @@ cover_files=()
 # One object per generated file, so that the test sequence always compiles alone and without
 # optimization (dv/tb_opt.mk), and no function over 2,000 statements, because gcc takes minutes
 # to optimize each 15,000-line function of the flattened datapath
-if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 --output-split-cfuncs 2000 \
     --top-module krl_tb -Mdir "$build/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -MAKEFLAGS "-f $root/dv/tb_opt.mk" \

@@ -18,7 +18,7 @@ awk '!seen[$0]++' rtl/krl.f rtl/krl_smp.f >"$build/sys.f"
 echo "build: verilator into $build/obj_dir"
 # One object per generated file and no function over 2,000 statements, as for Krump-LOD's own
 # testbench, because gcc is slow on the flattened datapath.
-if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
   --output-groups 0 --output-split-cfuncs 2000 \
   --top-module krl_sys_tb -Mdir "$build/obj_dir" \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \

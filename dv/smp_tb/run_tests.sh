@@ -29,7 +29,7 @@ echo "build: verilator into $build/obj_dir"
 config_define=()
 [ -n "${KRL_SMP_CFG:-}" ] && config_define=("-DKRL_SMP_CFG=$KRL_SMP_CFG")
 
-if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "-f $root/dv/smp_tb/tb_opt.mk" \
     --top-module krl_smp_tb -Mdir "$build/obj_dir" "${config_define[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \

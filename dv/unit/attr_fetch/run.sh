@@ -22,7 +22,7 @@ build() {
   local top=$2
   shift 2
   mkdir -p "$out/$name"
-  verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} --Mdir "$out/$name" \
+  dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} --Mdir "$out/$name" \
     --output-groups 0 -o sim --top-module "$top" "$@" >"$out/$name/build.log" 2>&1 || {
     cat "$out/$name/build.log"
     echo "FAIL build"

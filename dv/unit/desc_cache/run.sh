@@ -8,7 +8,7 @@ rtl=()
 for file in krl_pkg.sv krl_ram_1r1w.sv krl_ram_1r1w_mask.sv krl_fifo.sv krl_lowest_set.sv krl_rr_pick.sv krl_desc_cache.sv; do
   rtl+=("rtl/$file")
 done
-verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -O2 --x-assign unique --x-initial unique \
+dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -O2 --x-assign unique --x-initial unique \
   --top-module tb_desc_cache -Mdir "$out/obj" "${rtl[@]}" dv/unit/desc_cache/tb_desc_cache.sv >"$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
   echo "FAIL build"

@@ -3,7 +3,7 @@
 set -euo pipefail
 out=${1:-build/unit/intake}
 mkdir -p "$out"
-verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -Mdir "$out/obj" \
+dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -Mdir "$out/obj" \
   --output-groups 0 ${KRL_CFG:+"-DKRL_CFG=$KRL_CFG"} \
   --top-module tb_krl_intake \
   rtl/krl_pkg.sv rtl/krl_ram_1r1w.sv rtl/krl_ram_1r1w_mask.sv rtl/macros/fakeregfile_128x64.sv rtl/macros/fakeregfile_64x64.sv \

@@ -10,7 +10,7 @@ for file in krl_pkg.sv macros/fakeregfile_64x64.sv macros/fakeregfile_128x64.sv 
   krl_sfu_table.sv krl_sfu_lane.sv krl_regs.sv krl_lod_gate.sv; do
   rtl+=("rtl/$file")
 done
-verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -CFLAGS -O1 -Wno-fatal \
+dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} -O2 -CFLAGS -O1 -Wno-fatal \
   --output-groups 0 --top-module tb_krl_lod_gate -Mdir "$out/obj" "${rtl[@]}" \
   dv/unit/lod_gate/tb_krl_lod_gate.sv >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"

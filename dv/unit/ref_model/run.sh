@@ -8,7 +8,7 @@ cd "$(dirname "$0")/../../.."
 seed=${SEED:-1}
 
 mkdir -p "$out"
-verilator --binary --assert -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim --top-module krl_ref_model_tb \
+dv/verilate.sh --assert -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim --top-module krl_ref_model_tb \
   --output-groups 0 -Idv/tb rtl/krl_pkg.sv dv/unit/ref_model/krl_ref_model_tb.sv \
   >"$out/build.log" 2>&1 || {
   cat "$out/build.log"

@@ -8,7 +8,7 @@ rtl=()
 for file in krl_pkg.sv krl_regs.sv; do
   rtl+=("rtl/$file")
 done
-verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -O2 --x-assign unique --x-initial unique \
+dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -O2 --x-assign unique --x-initial unique \
   --top-module tb_regs -Mdir "$out/obj" "${rtl[@]}" dv/unit/regs/tb_regs.sv >"$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
   echo "FAIL build"

@@ -4,7 +4,7 @@ set -euo pipefail
 out=${1:-build/unit/regs_header}
 mkdir -p "$out"
 # Header values are 32 bits and the package constants narrower, so width warnings are off here
-verilator --binary -Wno-WIDTH --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+dv/verilate.sh -Wno-WIDTH --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
   --output-groups 0 --top-module tb_regs_header -Mdir "$out/obj" \
   -CFLAGS "-I$(pwd)/sw" rtl/krl_pkg.sv rtl/krl_regs.sv dv/unit/regs_header/tb_regs_header.sv \
   dv/unit/regs_header/krl_regs_header.c >"$out/build.log" 2>&1 || {

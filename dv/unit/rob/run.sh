@@ -29,7 +29,7 @@ status=0
 for build in $builds; do
   name=${build%%:*}
   warps=${build##*:}
-  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+  if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 \
     --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_rob \
     -GWarps="$warps" "${files[@]}" >"$out/$name.build.log" 2>&1; then

@@ -14,7 +14,7 @@ cmp "$out/krl_sfu_table.sv" "$rtl/krl_sfu_table.sv"
 build() {
   local top=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -O2 -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -CFLAGS -O1 \
+  dv/verilate.sh --timing --assert -Wno-fatal -O2 -j "${BUILD_JOBS:-2}" --output-groups 0 ${COVERAGE_FLAGS:-} -CFLAGS -O1 \
     -Mdir "$out/$top" --top-module "$top" -o "$top" "$@" >"$out/$top.build.log" 2>&1 ||
     { cat "$out/$top.build.log"; echo "FAIL build"; exit 1; }
 }

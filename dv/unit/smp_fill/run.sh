@@ -25,7 +25,7 @@ builds="default:64:16 small:4:2"
 status=0
 for build in $builds; do
   IFS=: read -r name reads ids <<<"$build"
-  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+  if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 \
     --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_smp_fill \
     -GMaxReads="$reads" -GNumReadIds="$ids" "${files[@]}" >"$out/$name.build.log" 2>&1; then

@@ -35,7 +35,7 @@ builds=${BUILDS:-"filter:tb_krl_smp_filter: filter_depth2:tb_krl_smp_filter:-GRs
 status=0
 for build in $builds; do
   IFS=: read -r name top params <<<"$build"
-  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+  if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 \
     --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module "$top" \
     $params "${files[@]}" "dv/unit/smp_filter/$top.sv" >"$out/$name.build.log" 2>&1; then

@@ -24,7 +24,7 @@ files=(
   "dv/unit/smp_probe/tb_krl_smp_probe.sv"
 )
 
-if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
   --output-groups 0 \
   --x-assign unique --x-initial unique --Mdir "$out/obj" -o sim --top-module tb_krl_smp_probe \
   "${files[@]}" >"$out/build.log" 2>&1; then

@@ -9,7 +9,7 @@ seed=${SEED:-1}
 
 mkdir -p "$out"
 # The checks compare every quantity as a 64-bit integer, so narrower operands are widened.
-verilator --binary --assert -Wno-WIDTHEXPAND -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim \
+dv/verilate.sh --assert -Wno-WIDTHEXPAND -j "${BUILD_JOBS:-2}" --Mdir "$out" -o sim \
   --output-groups 0 --top-module krl_smp_model_test -Idv/tb \
   rtl/krl_pkg.sv rtl/krl_smp_pkg.sv dv/tb/krl_tb_pkg.sv dv/smp_tb/krl_smp_model_pkg.sv \
   dv/unit/smp_ref_model/krl_smp_model_test.sv >"$out/build.log" 2>&1 || {

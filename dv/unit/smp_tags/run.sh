@@ -26,7 +26,7 @@ builds="lines128:128:32:256 sets8:128:4:256 lines16:16:2:8 oneset:16:4:8"
 status=0
 for build in $builds; do
   IFS=: read -r name lines ways depth <<<"$build"
-  if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
+  if ! dv/verilate.sh --timing --assert -j "${BUILD_JOBS:-2}" ${COVERAGE_FLAGS:-} \
     --output-groups 0 \
     --x-assign unique --x-initial unique --Mdir "$out/$name" -o sim --top-module tb_krl_smp_tags \
     -GLines="$lines" -GWays="$ways" -GDepth="$depth" "${files[@]}" >"$out/$name.build.log" 2>&1; then
