@@ -1026,7 +1026,7 @@ Results
 The figures come from ``make coverage`` over the part of ``make test`` that it
 reads, which is every unit testbench and every top-level test of the default
 and minimal builds, all instrumented, from a clean-clone run of ``.ci/run``.
-After the exclusions, 100% of 1,097 lines and 99.2% of 1,043 branches of
+After the exclusions, 100% of 1,112 lines and 99.3% of 1,061 branches of
 Krump-LOD were covered, every file has 100% of its lines, and every cover
 point of both blocks (187) was hit, each also by a top-level test. Six files
 are below 100% of their branches.
@@ -1037,10 +1037,10 @@ are below 100% of their branches.
    File                         Branches  Covered   Open arms
    ===========================  ========  ========  =========
    ``rtl/krl_oct_decode.sv``    12        91.7%     1
-   ``rtl/krl_major_axis.sv``    39        94.9%     2
+   ``rtl/krl_major_axis.sv``    42        95.2%     2
    ``rtl/krl_curvature.sv``     46        95.7%     2
-   ``rtl/krl_fp_sop_sum.sv``    30        96.7%     1
-   ``rtl/krl_intake.sv``        41        97.6%     1
+   ``rtl/krl_fp_sop_sum.sv``    39        97.4%     1
+   ``rtl/krl_intake.sv``        43        97.7%     1
    ``rtl/krl_dispatch.sv``      80        98.8%     1
    ===========================  ========  ========  =========
 
